@@ -120,12 +120,17 @@ module mpc_playback (
   reg [DESC_W-1:0] pb_pend_desc_s1;
   reg [DESC_W-1:0] pb_pend_desc_s2;
   reg [DESC_W-1:0] pb_pend_desc_s3;
+  reg [NUM_DESC-1:0] pb_cancel_s1;
+  reg [NUM_DESC-1:0] pb_cancel_s2;
+  reg [NUM_DESC-1:0] pb_cancel_s3;
+  reg [NUM_DESC-1:0] pb_from_free_q;
 
   // fetcher and the read in flight
   reg pb_fch_active_q;
   reg [DESC_W-1:0] pb_fch_desc_q;
-  reg [QUE_PTR_W-1:0] pb_fch_idx_q;
-  reg [PULSE_CNT_W-1:0] pb_fch_left_q;
+  reg [QUE_PTR_W-1:0] pb_fch_last_idx_q;
+  reg [PULSE_CNT_W-1:0] pb_fch_last_left_q;
+  reg [READ_W-1:0] pb_fch_last_count_q;
   reg pb_read_valid_s1;
   reg [WIN_IDX_W-1:0] pb_read_slot_s1;
   reg [READ_W-1:0] pb_read_count_s1;
@@ -135,7 +140,8 @@ module mpc_playback (
   reg [ENTRY_W-1:0] pb_win_q[0:WIN_DEPTH-1];
   reg [WIN_PTR_W-1:0] pb_win_rd_q;
   reg [WIN_PTR_W-1:0] pb_win_wr_q;
-  reg [WIN_PTR_W-1:0] pb_win_resv_q;
+  reg [WIN_PTR_W-1:0] pb_win_resv_base_q;
+  reg [READ_W-1:0] pb_win_resv_step_q;
 
   // issue and running layer
   reg [LEN_W-1:0] pb_iss_time_q;
@@ -159,57 +165,83 @@ module mpc_playback (
   reg pb_idle_q;
   reg pb_underrun_q;
 
-  // order relative to the oldest descriptor
+  // Age order from the oldest descriptor. A descriptor at or above the free index is older than
+  // one below it, and within each side the lower index is older.
+  function [NUM_DESC-1:0] upper_set;
+    input [DESC_W-1:0] free;
+    integer k;
+    begin
+      for (k = 0; k < NUM_DESC; k = k + 1) begin
+        upper_set[k] = (k[DESC_W-1:0] >= free);
+      end
+    end
+  endfunction
+
+  // decided layers from desc on, the set that a cancel of desc takes back
+  function [NUM_DESC-1:0] cancel_set;
+    input [DESC_PTR_W-1:0] free_ptr;
+    input [DESC_PTR_W-1:0] dec_ptr;
+    input [DESC_W-1:0] desc;
+    integer k;
+    reg [NUM_DESC-1:0] up;
+    reg dec_upper;
+    reg desc_upper;
+    reg full;
+    reg decided;
+    reg older;
+    begin
+      up = upper_set(free_ptr[DESC_W-1:0]);
+      dec_upper = (dec_ptr[DESC_W-1:0] >= free_ptr[DESC_W-1:0]);
+      desc_upper = (desc >= free_ptr[DESC_W-1:0]);
+      full = dec_ptr[DESC_W] ^ free_ptr[DESC_W] ^ !dec_upper;
+      for (k = 0; k < NUM_DESC; k = k + 1) begin
+        decided = full || ((up[k] == dec_upper) ? (k[DESC_W-1:0] < dec_ptr[DESC_W-1:0]) : up[k]);
+        older = (up[k] == desc_upper) ? (k[DESC_W-1:0] < desc) : up[k];
+        cancel_set[k] = decided && !older;
+      end
+    end
+  endfunction
+
   wire [DESC_W-1:0] free_idx = pb_free_ptr_q[DESC_W-1:0];
   wire [DESC_PTR_W-1:0] dec_rel = pb_dec_ptr_q - pb_free_ptr_q;
   wire [DESC_W-1:0] head = pb_dec_ptr_q[DESC_W-1:0];
   wire head_wait = !dec_rel[DESC_W] && pb_alloc_q[head];
 
-  // a trip, flush or discard that reaches a decided layer before its T cancels it and every layer
-  // decided after it, and sends them back to the head; admission discards the flushed ones a cycle
-  // later, so playback must not start them in between
+  // pointer of each decided layer, where a cancel sends the head back to
+  wire wrap_s1 = pb_free_ptr_q[DESC_W] ^ !pb_from_free_q[pb_pend_desc_s1];
+  wire wrap_s2 = pb_free_ptr_q[DESC_W] ^ !pb_from_free_q[pb_pend_desc_s2];
+  wire wrap_s3 = pb_free_ptr_q[DESC_W] ^ !pb_from_free_q[pb_pend_desc_s3];
+  wire [DESC_PTR_W-1:0] pend_ptr_s1 = {wrap_s1, pb_pend_desc_s1};
+  wire [DESC_PTR_W-1:0] pend_ptr_s2 = {wrap_s2, pb_pend_desc_s2};
+  wire [DESC_PTR_W-1:0] pend_ptr_s3 = {wrap_s3, pb_pend_desc_s3};
+
+  reg [NUM_DESC-1:0] free_onehot;
+  reg [NUM_DESC-1:0] older_mask[0:NUM_DESC-1];
+
+  always @(*) begin
+    for (d = 0; d < NUM_DESC; d = d + 1) begin
+      free_onehot[d] = (d[DESC_W-1:0] == free_idx);
+      for (e = 0; e < NUM_DESC; e = e + 1) begin
+        older_mask[d][e] = (pb_from_free_q[e] == pb_from_free_q[d]) ? (e < d) : pb_from_free_q[e];
+      end
+    end
+  end
+
+  // A trip, flush or discard that reaches a decided layer before its T cancels it and every layer
+  // decided after it, and sends them back to the head. Admission discards the flushed ones a cycle
+  // later, so playback must not start them in between. The cancel sets are registered a cycle
+  // ahead, so the cancel conditions, which arrive late, only choose among finished masks.
   wire kill_cond_s1 = pb_pend_valid_s1 && (trp_active || reg_flush || adm_discard[pb_pend_desc_s1]);
   wire kill_cond_s2 = pb_pend_valid_s2 && (trp_active || reg_flush || adm_discard[pb_pend_desc_s2]);
   wire kill_cond_s3 = pb_pend_valid_s3 && (trp_active || reg_flush || adm_discard[pb_pend_desc_s3]);
   wire kill_s3 = kill_cond_s3;
   wire kill_s2 = kill_cond_s2 || kill_s3;
   wire kill = kill_cond_s1 || kill_s2;
-
-  // The ages and masks depend on registers alone, so the cancel conditions only choose among
-  // finished masks.
-  wire [DESC_W-1:0] pend_rel_s1 = pb_pend_desc_s1 - free_idx;
-  wire [DESC_W-1:0] pend_rel_s2 = pb_pend_desc_s2 - free_idx;
-  wire [DESC_W-1:0] pend_rel_s3 = pb_pend_desc_s3 - free_idx;
-  wire [DESC_W-1:0] kill_rel = kill_cond_s3 ? pend_rel_s3 : kill_cond_s2 ? pend_rel_s2 : pend_rel_s1;
-
-  reg [DESC_W-1:0] desc_rel;
-  reg [DESC_W-1:0] other_rel;
-  reg [NUM_DESC-1:0] decided_mask;
-  reg [NUM_DESC-1:0] from_s1_mask;
-  reg [NUM_DESC-1:0] from_s2_mask;
-  reg [NUM_DESC-1:0] from_s3_mask;
-  reg [NUM_DESC-1:0] older_mask[0:NUM_DESC-1];
-  reg [NUM_DESC-1:0] free_onehot;
-
-  always @(*) begin
-    for (d = 0; d < NUM_DESC; d = d + 1) begin
-      desc_rel = d[DESC_W-1:0] - free_idx;
-      decided_mask[d] = {1'b0, desc_rel} < dec_rel;
-      from_s1_mask[d] = desc_rel >= pend_rel_s1;
-      from_s2_mask[d] = desc_rel >= pend_rel_s2;
-      from_s3_mask[d] = desc_rel >= pend_rel_s3;
-      free_onehot[d] = (desc_rel == {DESC_W{1'b0}});
-      for (e = 0; e < NUM_DESC; e = e + 1) begin
-        other_rel = e[DESC_W-1:0] - free_idx;
-        older_mask[d][e] = (other_rel < desc_rel);
-      end
-    end
-  end
-
-  wire [NUM_DESC-1:0] kill_from = kill_cond_s3 ? from_s3_mask :
-                                  kill_cond_s2 ? from_s2_mask :
-                                  kill_cond_s1 ? from_s1_mask : {NUM_DESC{1'b0}};
-  wire [NUM_DESC-1:0] kill_mask = decided_mask & kill_from;
+  wire [NUM_DESC-1:0] kill_mask = kill_cond_s3 ? pb_cancel_s3 :
+                                  kill_cond_s2 ? pb_cancel_s2 :
+                                  kill_cond_s1 ? pb_cancel_s1 : {NUM_DESC{1'b0}};
+  wire [DESC_PTR_W-1:0] kill_ptr = kill_cond_s3 ? pend_ptr_s3 :
+                                   kill_cond_s2 ? pend_ptr_s2 : pend_ptr_s1;
 
   // head decision
   wire head_closed = pb_closed_q[head];
@@ -219,6 +251,37 @@ module mpc_playback (
   wire do_start = head_wait && head_closed && !head_discard && adm_admit[head] &&
       wak_ready[head] && !trp_active && !reg_flush && gap_done && !kill;
 
+  // An index is less than LANES entries below the closed end when its row is the end's row and its
+  // lane is not past the end's lane, or when its row is the row below and its lane is past it.
+  // Both tests are equalities, so no subtraction follows the pick.
+  wire [QUE_PTR_W-LANE_SEL_W-1:0] closed_row = pb_closed_end_q[QUE_PTR_W-1:LANE_SEL_W];
+  wire [QUE_PTR_W-LANE_SEL_W-1:0] closed_row_below = closed_row - 1'b1;
+  wire [LANE_SEL_W-1:0] closed_lane = pb_closed_end_q[LANE_SEL_W-1:0];
+
+  function near_end;
+    input [QUE_PTR_W-1:0] idx;
+    input [QUE_PTR_W-LANE_SEL_W-1:0] row;
+    input [QUE_PTR_W-LANE_SEL_W-1:0] row_below;
+    input [LANE_SEL_W-1:0] lane;
+    begin
+      near_end = (idx[LANE_SEL_W-1:0] <= lane) ? (idx[QUE_PTR_W-1:LANE_SEL_W] == row) :
+          (idx[QUE_PTR_W-1:LANE_SEL_W] == row_below);
+    end
+  endfunction
+
+  // per-descriptor read figures, ready before the pick
+  reg [NUM_DESC-1:0] base_tail;
+  reg [NUM_DESC-1:0] base_more;
+  reg [  READ_W-1:0] base_read [0:NUM_DESC-1];
+
+  always @(*) begin
+    for (d = 0; d < NUM_DESC; d = d + 1) begin
+      base_tail[d] = near_end(pb_base_q[d], closed_row, closed_row_below, closed_lane);
+      base_more[d] = (pb_count_q[d] > LANES_CNT);
+      base_read[d] = base_more[d] ? LANES : pb_count_q[d][READ_W-1:0];
+    end
+  end
+
   // oldest layer waiting for its fetch, and oldest cancelled fetch
   wire [NUM_DESC-1:0] fetch_cand = pb_fetch_need_q & ~kill_mask;
   wire [NUM_DESC-1:0] rewind_cand = pb_fetch_busy_q & kill_mask;
@@ -227,58 +290,71 @@ module mpc_playback (
   reg [NUM_DESC-1:0] fetch_first;
   reg [NUM_DESC-1:0] rewind_first;
   reg [DESC_W-1:0] fetch_sel;
-  reg [DESC_W-1:0] rewind_desc;
   reg [QUE_PTR_W-1:0] fetch_base;
   reg [PULSE_CNT_W-1:0] fetch_count;
+  reg [READ_W-1:0] fetch_read;
   reg [WIN_PTR_W-1:0] rewind_ptr;
-  reg [NUM_DESC-1:0] base_tail;
   reg fetch_tail;
+  reg fetch_more;
 
   // one-hot picks, the oldest descriptor stands in when there is no candidate
   always @(*) begin
     for (d = 0; d < NUM_DESC; d = d + 1) begin
-      base_tail[d] = (pb_closed_end_q - pb_base_q[d]) < LANES_PTR;
       fetch_first[d] = fetch_sel_valid ? fetch_cand[d] && !(|(fetch_cand & older_mask[d])) :
           free_onehot[d];
       rewind_first[d] = rewind ? rewind_cand[d] && !(|(rewind_cand & older_mask[d])) :
           free_onehot[d];
     end
     fetch_sel   = {DESC_W{1'b0}};
-    rewind_desc = {DESC_W{1'b0}};
     fetch_base  = {QUE_PTR_W{1'b0}};
     fetch_count = {PULSE_CNT_W{1'b0}};
+    fetch_read  = {READ_W{1'b0}};
     rewind_ptr  = {WIN_PTR_W{1'b0}};
     fetch_tail  = 1'b0;
+    fetch_more  = 1'b0;
     for (d = 0; d < NUM_DESC; d = d + 1) begin
       fetch_sel   = fetch_sel | ({DESC_W{fetch_first[d]}} & d[DESC_W-1:0]);
-      rewind_desc = rewind_desc | ({DESC_W{rewind_first[d]}} & d[DESC_W-1:0]);
       fetch_base  = fetch_base | ({QUE_PTR_W{fetch_first[d]}} & pb_base_q[d]);
       fetch_count = fetch_count | ({PULSE_CNT_W{fetch_first[d]}} & pb_count_q[d]);
+      fetch_read  = fetch_read | ({READ_W{fetch_first[d]}} & base_read[d]);
       rewind_ptr  = rewind_ptr | ({WIN_PTR_W{rewind_first[d]}} & pb_win_start_q[d]);
       fetch_tail  = fetch_tail | (fetch_first[d] & base_tail[d]);
+      fetch_more  = fetch_more | (fetch_first[d] & base_more[d]);
     end
   end
+
+  // the reservation keeps its last step apart, so the read decision ends at the registers
+  wire [WIN_PTR_W-1:0] win_resv = pb_win_resv_base_q +
+      {{(WIN_PTR_W - READ_W) {1'b0}}, pb_win_resv_step_q};
+
+  // The running fetch keeps the index and count of its last read, and the step past them is
+  // added here from registers, so the select path ends at the registers without an adder.
+  wire [QUE_PTR_W-1:0] keep_idx = pb_fch_last_idx_q +
+      {{(QUE_PTR_W - READ_W) {1'b0}}, pb_fch_last_count_q};
+  wire [PULSE_CNT_W-1:0] keep_left = pb_fch_last_left_q -
+      {{(PULSE_CNT_W - READ_W) {1'b0}}, pb_fch_last_count_q};
+  wire keep_more = (keep_left > LANES_CNT);
+  wire [READ_W-1:0] keep_read = keep_more ? LANES : keep_left[READ_W-1:0];
+  wire keep_tail = near_end(keep_idx, closed_row, closed_row_below, closed_lane);
 
   // fetch
   wire fch_keep = pb_fch_active_q && !kill_mask[pb_fch_desc_q];
   wire fch_valid = fch_keep || fetch_sel_valid;
   wire [DESC_W-1:0] fch_desc = fch_keep ? pb_fch_desc_q : fetch_sel;
-  wire [QUE_PTR_W-1:0] fch_idx = fch_keep ? pb_fch_idx_q : fetch_base;
-  wire [PULSE_CNT_W-1:0] fch_left = fch_keep ? pb_fch_left_q : fetch_count;
-  wire [WIN_PTR_W-1:0] win_used = pb_win_resv_q - pb_win_rd_q;
+  wire [QUE_PTR_W-1:0] fch_idx = fch_keep ? keep_idx : fetch_base;
+  wire [PULSE_CNT_W-1:0] fch_left = fch_keep ? keep_left : fetch_count;
+  wire [READ_W-1:0] read_count = fch_keep ? keep_read : fetch_read;
+  wire fch_more = fch_keep ? keep_more : fetch_more;
+  wire [WIN_PTR_W-1:0] win_used = win_resv - pb_win_rd_q;
   wire do_read = fch_valid && (win_used <= WIN_ROOM) && !trp_active;
-  wire [READ_W-1:0] read_count = (fch_left >= LANES_CNT) ? LANES : fch_left[READ_W-1:0];
 
   // near the end of the closed entries the read is moved back to end at the last closed entry,
   // because the intake may be writing the entries just past it
-  wire [LANE_SEL_W-1:0] closed_ahead = pb_closed_end_q[LANE_SEL_W-1:0] - fch_idx[LANE_SEL_W-1:0];
-  wire keep_tail = (pb_closed_end_q - pb_fch_idx_q) < LANES_PTR;
+  wire [LANE_SEL_W-1:0] closed_ahead = closed_lane - fch_idx[LANE_SEL_W-1:0];
   wire read_tail = fch_keep ? keep_tail : fetch_tail;
   wire [QUE_IDX_W-1:0] read_back = pb_closed_end_q[QUE_IDX_W-1:0] - LANES_PTR[QUE_IDX_W-1:0];
   wire [QUE_IDX_W-1:0] read_idx = read_tail ? read_back : fch_idx[QUE_IDX_W-1:0];
   wire [LANE_SEL_W-1:0] read_shift = read_tail ? -closed_ahead : {LANE_SEL_W{1'b0}};
-  wire [QUE_PTR_W-1:0] fch_idx_next = fch_idx + {{(QUE_PTR_W - READ_W) {1'b0}}, read_count};
-  wire [PULSE_CNT_W-1:0] fch_left_next = fch_left - {{(PULSE_CNT_W - READ_W) {1'b0}}, read_count};
 
   // issue
   wire load = pb_pend_valid_s3 && !kill_s3;
@@ -320,12 +396,13 @@ module mpc_playback (
   // next head and idle
   wire pend_next_s2 = pb_pend_valid_s1 && !kill;
   wire pend_next_s3 = pb_pend_valid_s2 && !kill_s2;
-  wire [DESC_PTR_W-1:0] dec_ptr_next = kill ? pb_free_ptr_q + {1'b0, kill_rel} :
+  wire [DESC_PTR_W-1:0] dec_ptr_next = kill ? kill_ptr :
                                        (do_start || do_retire) ? pb_dec_ptr_q + 1'b1 :
                                        pb_dec_ptr_q;
   wire [DESC_W-1:0] head_next = pend_next_s3 ? pb_pend_desc_s2 :
                                 pend_next_s2 ? pb_pend_desc_s1 :
                                 do_start ? head : dec_ptr_next[DESC_W-1:0];
+  wire [DESC_PTR_W-1:0] free_ptr_next = pb_free_ptr_q + {{(DESC_PTR_W - 1) {1'b0}}, free_now};
   reg [NUM_DESC-1:0] alloc_next;
 
   always @(*) begin
@@ -394,7 +471,7 @@ module mpc_playback (
           int_close_length - 1'b1;
     end
     if (do_read && !fch_keep) begin
-      pb_win_start_q[fetch_sel] <= pb_win_resv_q;
+      pb_win_start_q[fetch_sel] <= win_resv;
     end
   end
 
@@ -412,11 +489,15 @@ module mpc_playback (
       pb_pend_desc_s1 <= {DESC_W{1'b0}};
       pb_pend_desc_s2 <= {DESC_W{1'b0}};
       pb_pend_desc_s3 <= {DESC_W{1'b0}};
+      pb_cancel_s1 <= {NUM_DESC{1'b0}};
+      pb_cancel_s2 <= {NUM_DESC{1'b0}};
+      pb_cancel_s3 <= {NUM_DESC{1'b0}};
+      pb_from_free_q <= {NUM_DESC{1'b1}};
     end else begin
-      pb_dec_ptr_q <= dec_ptr_next;
+      pb_dec_ptr_q  <= dec_ptr_next;
+      pb_free_ptr_q <= free_ptr_next;
       if (free_now) begin
-        pb_free_ptr_q <= pb_free_ptr_q + 1'b1;
-        pb_rd_ptr_q   <= pb_last_q[free_idx];
+        pb_rd_ptr_q <= pb_last_q[free_idx];
       end
 
       if (trp_active || kill) begin
@@ -434,9 +515,15 @@ module mpc_playback (
       pb_pend_valid_s1 <= do_start;
       pb_pend_valid_s2 <= pend_next_s2;
       pb_pend_valid_s3 <= pend_next_s3;
-      pb_pend_desc_s1  <= head;
-      pb_pend_desc_s2  <= pb_pend_desc_s1;
-      pb_pend_desc_s3  <= pb_pend_desc_s2;
+      pb_pend_desc_s1 <= head;
+      pb_pend_desc_s2 <= pb_pend_desc_s1;
+      pb_pend_desc_s3 <= pb_pend_desc_s2;
+
+      // age masks for the pointers of the next cycle
+      pb_cancel_s1 <= cancel_set(free_ptr_next, dec_ptr_next, head);
+      pb_cancel_s2 <= cancel_set(free_ptr_next, dec_ptr_next, pb_pend_desc_s1);
+      pb_cancel_s3 <= cancel_set(free_ptr_next, dec_ptr_next, pb_pend_desc_s2);
+      pb_from_free_q <= upper_set(free_ptr_next[DESC_W-1:0]);
     end
   end
 
@@ -445,45 +532,50 @@ module mpc_playback (
     if (!rst_n) begin
       pb_fch_active_q <= 1'b0;
       pb_fch_desc_q <= {DESC_W{1'b0}};
-      pb_fch_idx_q <= {QUE_PTR_W{1'b0}};
-      pb_fch_left_q <= {PULSE_CNT_W{1'b0}};
+      pb_fch_last_idx_q <= {QUE_PTR_W{1'b0}};
+      pb_fch_last_left_q <= {PULSE_CNT_W{1'b0}};
+      pb_fch_last_count_q <= {READ_W{1'b0}};
       pb_read_valid_s1 <= 1'b0;
       pb_read_slot_s1 <= {WIN_IDX_W{1'b0}};
       pb_read_count_s1 <= {READ_W{1'b0}};
       pb_read_shift_s1 <= {LANE_SEL_W{1'b0}};
       pb_win_rd_q <= {WIN_PTR_W{1'b0}};
       pb_win_wr_q <= {WIN_PTR_W{1'b0}};
-      pb_win_resv_q <= {WIN_PTR_W{1'b0}};
+      pb_win_resv_base_q <= {WIN_PTR_W{1'b0}};
+      pb_win_resv_step_q <= {READ_W{1'b0}};
     end else begin
       if (trp_active) begin
         pb_fch_active_q <= 1'b0;
       end else if (do_read) begin
-        pb_fch_active_q <= (fch_left_next != {PULSE_CNT_W{1'b0}});
+        pb_fch_active_q <= fch_more;
         pb_fch_desc_q <= fch_desc;
-        pb_fch_idx_q <= fch_idx_next;
-        pb_fch_left_q <= fch_left_next;
+        pb_fch_last_idx_q <= fch_idx;
+        pb_fch_last_left_q <= fch_left;
+        pb_fch_last_count_q <= read_count;
       end else if (!fch_keep) begin
         pb_fch_active_q <= 1'b0;
       end
 
       pb_read_valid_s1 <= do_read;
-      pb_read_slot_s1  <= pb_win_resv_q[WIN_IDX_W-1:0];
+      pb_read_slot_s1  <= win_resv[WIN_IDX_W-1:0];
       pb_read_count_s1 <= read_count;
       pb_read_shift_s1 <= read_shift;
 
       if (trp_active) begin
-        pb_win_rd_q   <= {WIN_PTR_W{1'b0}};
-        pb_win_wr_q   <= {WIN_PTR_W{1'b0}};
-        pb_win_resv_q <= {WIN_PTR_W{1'b0}};
+        pb_win_rd_q <= {WIN_PTR_W{1'b0}};
+        pb_win_wr_q <= {WIN_PTR_W{1'b0}};
+        pb_win_resv_base_q <= {WIN_PTR_W{1'b0}};
+        pb_win_resv_step_q <= {READ_W{1'b0}};
       end else begin
         pb_win_rd_q <= pb_win_rd_q + {{(WIN_PTR_W - READ_W) {1'b0}}, take_count};
         if (rewind) begin
-          pb_win_wr_q   <= rewind_ptr;
-          pb_win_resv_q <= rewind_ptr;
+          pb_win_wr_q <= rewind_ptr;
+          pb_win_resv_base_q <= rewind_ptr;
+          pb_win_resv_step_q <= {READ_W{1'b0}};
         end else begin
-          pb_win_wr_q <= pb_win_resv_q;
-          pb_win_resv_q <= pb_win_resv_q +
-              (do_read ? {{(WIN_PTR_W - READ_W) {1'b0}}, read_count} : {WIN_PTR_W{1'b0}});
+          pb_win_wr_q <= win_resv;
+          pb_win_resv_base_q <= win_resv;
+          pb_win_resv_step_q <= do_read ? read_count : {READ_W{1'b0}};
         end
       end
     end

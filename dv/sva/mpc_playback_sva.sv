@@ -176,7 +176,7 @@ bind mpc_playback mpc_playback_sva u_sva (
     .closed_end       (pb_closed_end_q[8:0]),
     .win_rd           (pb_win_rd_q),
     .win_wr           (pb_win_wr_q),
-    .win_resv         (pb_win_resv_q),
+    .win_resv         (win_resv),
     .head_offset      (head_entry[0][15:0]),
     .iss_time         (iss_time),
     .iss_left         (iss_left),
