@@ -31,7 +31,7 @@ read_rtl {*}$options {*}$sources
 set_design_rules -same_polarity
 read_sdc syn/mpc_top.sdc
 set_thread_count 4
-synthesize -effort 2
+synthesize -effort 2 -stages $out_dir/stages
 
 report_results > $out_dir/results.rpt
 report_design_area > $out_dir/area.rpt
