@@ -2,8 +2,10 @@ include tools/tools.mk
 
 BUILDS := rtl/mpc.f rtl/mpc_no_section2.f rtl/mpc_no_trim.f rtl/mpc_no_log.f
 TEST_LISTS ?= $(wildcard dv/*.list) $(wildcard dv/unit/*/tests.list)
+ROUTED_NETLIST := build/pnr/results/asap7/mpc_top/base/6_final.v
+GLS_TESTS ?= smoke back_to_back trip_droop reset_traffic
 
-.PHONY: all ci lint elab test coverage formal synth mutants clean
+.PHONY: all ci lint elab test coverage formal synth pnr eqcheck gls mutants clean
 
 all: ci
 
@@ -37,6 +39,40 @@ synth:
 	@mkdir -p build/synth
 	@$(call synth_run,build/synth,rtl/mpc.f) || { tail -20 build/synth/synth.log; exit 1; }
 	@cat build/synth/wns.rpt build/synth/area.rpt
+
+# place and route of the synthesis netlist at both corners, figures from syn/pnr_report.py
+pnr: synth
+	@rm -rf build/pnr
+	@mkdir -p build/pnr
+	@$(call pnr_run,syn/config.mk,build/pnr) || { tail -20 build/pnr/flow.log; exit 1; }
+	@python3 syn/pnr_report.py build/pnr
+
+# synthesis and routed netlists against the RTL, macros compared at their pins
+eqcheck:
+	@set -e; for pair in synth:build/synth/mpc_top.v route:$(ROUTED_NETLIST); do \
+	  name=$${pair%%:*}; netlist=$${pair#*:}; dir=build/eqcheck/$$name; \
+	  test -f $$netlist -a -d build/synth/stages || { echo "eqcheck: no $$netlist, run make pnr"; exit 1; }; \
+	  rm -rf $$dir; mkdir -p $$dir/in; \
+	  cp $$netlist $$dir/in/net.v; cp -al build/synth/stages $$dir/in/st; \
+	  $(call eq_ref,rtl/mpc.f,$$dir/in/ref.v) || { tail -5 $$dir/in/ref.v.log; exit 1; }; \
+	  echo "eqcheck $$name"; \
+	  ($(call eq_run,$$dir)) || { tail -5 $$dir/run.log; exit 1; }; \
+	  tail -n 1 $$dir/run.log; \
+	done
+
+# routed netlist from an unknown state, without timing, with the RTL beside it (dv/gls)
+gls:
+	@test -f $(ROUTED_NETLIST) || { echo "gls: no routed netlist, run make pnr"; exit 1; }
+	@rm -rf build/gls
+	@mkdir -p build/gls
+	@sed 's/^module mpc_top\b/module mpc_top_routed/' $(ROUTED_NETLIST) > build/gls/mpc_top_routed.v
+	@grep -q '^module mpc_top_routed\b' build/gls/mpc_top_routed.v
+	@$(call gls_list,build/gls/mpc_top_routed.v) > build/gls/gls.f
+	@for name in $(GLS_TESTS); do \
+	  grep "^$$name " dv/tests.list || { echo "gls: no test $$name"; exit 1; }; \
+	done | sed 's| dv/top.f | build/gls/gls.f |' > build/gls/tests.list
+	@test $$(wc -l < build/gls/tests.list) -eq $(words $(GLS_TESTS))
+	@TEST_OUT=build/gls bash tools/run_tests.sh build/gls/tests.list
 
 # line and branch coverage of the RTL over every top-level test, at least 90%
 coverage:

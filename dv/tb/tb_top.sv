@@ -72,7 +72,14 @@ module tb_top;
     if (cycle > watchdog_limit) $fatal(1, "watchdog: %0d cycles in test %s", cycle, test_name);
   end
 
-  mpc_top u_dut (
+  // the gate-level run puts the routed netlist in a shell with the same ports
+`ifdef MPC_GATE_LEVEL
+  `define MPC_DUT mpc_gate_top
+`else
+  `define MPC_DUT mpc_top
+`endif
+
+  `MPC_DUT u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .psel(psel),

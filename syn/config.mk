@@ -1,0 +1,27 @@
+export DESIGN_NAME = mpc_top
+export PLATFORM = asap7
+
+export SYNTH_NETLIST_FILES = $(abspath $(dir $(DESIGN_CONFIG))../build/synth/mpc_top.v)
+export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))mpc_top.sdc)
+
+# register-file macros of the layer queue and the log
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# setup at the slow corner, hold at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(abspath $(dir $(DESIGN_CONFIG))macro_place.tcl)
+
+export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))pnr_slack.tcl)
+
+export NUM_CORES := $(shell nproc)
