@@ -29,8 +29,10 @@ module mpc_estimator_bias (
   localparam SB_W = SUM_W + AWAKE_W;
   localparam SB_LOW_W = 22;
   localparam G_W = SB_W - BIAS_FRAC + 1;
+  localparam WINDOWS_W = AWAKE_W - WINDOW_LOG2 + 1;
   localparam GATE_DELAY = 2;
   localparam [WINDOW_W-1:0] BIAS_MARGIN = WAKE_SLACK + GATE_DELAY;
+  localparam [WINDOWS_W-1:0] EXTRA_WINDOWS = 2;
 
   input wire clk;
   input wire [LEN_W-1:0] est_length_s3;
@@ -60,6 +62,19 @@ module mpc_estimator_bias (
 
   always @(posedge clk) begin
     est_awake_s5 <= {1'b0, est_len_lead_s4} + {{(AWAKE_W - WINDOW_W) {1'b0}}, est_window_s4};
+  end
+
+  // one LSB for each window the span can touch covers the rounding of every window's bias
+  reg [WINDOWS_W-1:0] est_windows_s6;
+  reg [WINDOWS_W-1:0] est_windows_s7;
+  reg [WINDOWS_W-1:0] est_windows_s8;
+  reg [WINDOWS_W-1:0] est_windows_s9;
+
+  always @(posedge clk) begin
+    est_windows_s6 <= {1'b0, est_awake_s5[AWAKE_W-1:WINDOW_LOG2]} + EXTRA_WINDOWS;
+    est_windows_s7 <= est_windows_s6;
+    est_windows_s8 <= est_windows_s7;
+    est_windows_s9 <= est_windows_s8;
   end
 
   wire [BYTE_W-1:0] est_awake_byte0 = est_awake_s5[BYTE_W-1:0];
@@ -103,6 +118,19 @@ module mpc_estimator_bias (
       wire [PART_W-1:0] est_part11 = est_power_byte1 * est_awake_byte1;
       wire [TOP_PART_W-1:0] est_part20 = est_power_top * est_awake_byte0;
       wire [TOP_PART_W-1:0] est_part21 = est_power_top * est_awake_byte1;
+
+      // a stage with no bias power owes no rounding margin
+      reg est_live_s6;
+      reg est_live_s7;
+      reg est_live_s8;
+      reg est_live_s9;
+
+      always @(posedge clk) begin
+        est_live_s6 <= (est_power_s5 != {SUM_W{1'b0}});
+        est_live_s7 <= est_live_s6;
+        est_live_s8 <= est_live_s7;
+        est_live_s9 <= est_live_s8;
+      end
 
       reg [2*PART_W-1:0] est_row_a_s6;
       reg [PART_W+TOP_PART_W-1:0] est_row_b_s6;
@@ -170,15 +198,14 @@ module mpc_estimator_bias (
             {{(SB_W - SB_LOW_W - 1) {1'b0}}, est_energy_carry_s8};
       end
 
-      // round half to even at 2^-8
-      wire est_round_up = est_energy_s9[BIAS_FRAC-1] &
-          ((|est_energy_s9[BIAS_FRAC-2:0]) | est_energy_s9[BIAS_FRAC]);
+      // round up at 2^-8
+      wire est_round_up = |est_energy_s9[BIAS_FRAC-1:0];
 
       reg [G_W-1:0] est_estimate_s10;
 
       always @(posedge clk) begin
         est_estimate_s10 <= {1'b0, est_energy_s9[SB_W-1:BIAS_FRAC]} +
-            {{(G_W - 1) {1'b0}}, est_round_up};
+            {{(G_W - WINDOWS_W) {1'b0}}, est_windows_s9 & {WINDOWS_W{est_live_s9}}} + {{(G_W - 1) {1'b0}}, est_round_up};
       end
 
       // the estimate stays below 2^36 for any count, so it never reaches the 48-bit limit

@@ -6,11 +6,10 @@ module mpc_intake (
     s_axis_tdata,
     s_axis_tlast,
     reg_enable,
-    reg_commit_pending,
+    reg_est_commit_req,
     reg_flush,
     int_commit_go,
     est_idle,
-    adm_idle,
     pb_que_rd_ptr,
     pb_free_valid,
     adm_abort_valid,
@@ -59,11 +58,10 @@ module mpc_intake (
   input wire [EVT_W-1:0] s_axis_tdata;
   input wire s_axis_tlast;
   input wire reg_enable;
-  input wire reg_commit_pending;
+  input wire reg_est_commit_req;
   input wire reg_flush;
   output wire int_commit_go;
   input wire est_idle;
-  input wire adm_idle;
   input wire [QUE_PTR_W-1:0] pb_que_rd_ptr;
   input wire pb_free_valid;
   input wire adm_abort_valid;
@@ -120,8 +118,6 @@ module mpc_intake (
   reg int_pulse_room;
   reg int_desc_room;
   reg int_commit_go_q;
-  reg int_commit_armed;
-  reg int_idle_last;
 
   // beat stages
   reg int_valid_s1;
@@ -220,7 +216,7 @@ module mpc_intake (
   wire int_shot_in_flight = (int_valid_s1 & (int_kind_s1 == KIND_SHOT)) |
                             (int_valid_s2 & (int_kind_s2 == KIND_SHOT));
   wire int_sure_drop = ((int_state == ST_DROP) | (int_state == ST_IDLE)) & ~int_shot_in_flight;
-  wire int_commit_hold = reg_commit_pending & (~int_port_layer | (int_state == ST_DROP));
+  wire int_commit_hold = reg_est_commit_req & (~int_port_layer | (int_state == ST_DROP));
   reg int_kind_ready;
 
   always @* begin
@@ -628,27 +624,17 @@ module mpc_intake (
     end
   end
 
-  // commit
+  // estimate copy once every accepted beat has left the estimator
   wire int_pipe_empty = ~int_valid_s1 & ~int_valid_s2 & ~int_closing_s3 & ~int_wr_en_out &
                         ~int_open_out & ~int_token_out & ~int_close_out;
-  wire int_both_idle = est_idle & adm_idle;
-  wire int_commit_ready = reg_commit_pending & int_commit_hold & int_commit_armed &
-                          ~int_commit_go_q & int_pipe_empty & int_both_idle & int_idle_last &
+  wire int_commit_ready = int_commit_hold & ~int_commit_go_q & int_pipe_empty & est_idle &
                           (int_state != ST_LAYER);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       int_commit_go_q <= 1'b0;
-      int_commit_armed <= 1'b1;
-      int_idle_last <= 1'b0;
     end else begin
       int_commit_go_q <= int_commit_ready;
-      int_idle_last   <= int_both_idle;
-      if (int_commit_ready) begin
-        int_commit_armed <= 1'b0;
-      end else if (~reg_commit_pending) begin
-        int_commit_armed <= 1'b1;
-      end
     end
   end
 

@@ -16,7 +16,8 @@ module mpc_regs #(
     pready,
     pslverr,
     reg_enable,
-    reg_commit_pending,
+    reg_est_commit_req,
+    reg_dec_commit_req,
     reg_flush,
     reg_coef,
     reg_shift,
@@ -40,6 +41,7 @@ module mpc_regs #(
     reg_time,
     irq,
     int_commit_go,
+    adm_commit_go,
     int_dropping,
     int_in_layer,
     int_format_evt,
@@ -86,7 +88,8 @@ module mpc_regs #(
   output wire pready;
   output wire pslverr;
   output wire reg_enable;
-  output wire reg_commit_pending;
+  output wire reg_est_commit_req;
+  output wire reg_dec_commit_req;
   output wire reg_flush;
   output wire [COEF_TABLE_W-1:0] reg_coef;
   output wire [NUM_STAGES*SHIFT_W-1:0] reg_shift;
@@ -110,6 +113,7 @@ module mpc_regs #(
   output wire [TIME_W-1:0] reg_time;
   output wire irq;
   input wire int_commit_go;
+  input wire adm_commit_go;
   input wire int_dropping;
   input wire int_in_layer;
   input wire int_format_evt;
@@ -164,7 +168,6 @@ module mpc_regs #(
 
   // control and status
   reg reg_enable_q;
-  reg reg_commit_pending_q;
   reg reg_flush_q;
   reg reg_trip_clear_q;
   reg reg_log_pop_q;
@@ -177,17 +180,13 @@ module mpc_regs #(
   reg [TIME_W-1:0] reg_time_q;
   reg [NUM_COUNTERS*APB_DATA_W-1:0] reg_count_q;
 
-  // global shadowed registers
-  reg [LEAD_W-1:0] reg_lead_shadow_q;
-  reg [LEAD_W-1:0] reg_lead_q;
-  reg [COOLDOWN_W-1:0] reg_cooldown_shadow_q;
-  reg [COOLDOWN_W-1:0] reg_cooldown_q;
-  reg [DEFER_W-1:0] reg_defer_max_shadow_q;
-  reg [DEFER_W-1:0] reg_defer_max_q;
-  reg [NUM_STAGES*SHIFT_W-1:0] reg_shift_shadow_q;
-  reg [NUM_STAGES*SHIFT_W-1:0] reg_shift_q;
-
-  // shadow views for read-back
+  // commit state and shadow views for read-back
+  wire reg_commit_pending;
+  wire reg_commit_done;
+  wire [LEAD_W-1:0] reg_lead_shadow;
+  wire [COOLDOWN_W-1:0] reg_cooldown_shadow;
+  wire [DEFER_W-1:0] reg_defer_max_shadow;
+  wire [NUM_STAGES*SHIFT_W-1:0] reg_shift_shadow;
   wire [STAGE_E_W-1:0] reg_budget_shadow;
   wire [NUM_STAGES*FRAC_W-1:0] reg_c1_shadow;
   wire [NUM_STAGES*FRAC_W-1:0] reg_c2_shadow;
@@ -226,6 +225,7 @@ module mpc_regs #(
   // read mux
   reg [APB_DATA_W-1:0] reg_rd_data;
   reg reg_rd_hit;
+  reg reg_rd_shadowed;
   reg reg_rd_hold_load;
   reg [HOLD_W-1:0] reg_rd_hold;
   integer index;
@@ -233,11 +233,14 @@ module mpc_regs #(
   always @(*) begin
     reg_rd_data = {APB_DATA_W{1'b0}};
     reg_rd_hit = 1'b1;
+    reg_rd_shadowed = 1'b0;
     reg_rd_hold_load = 1'b0;
     reg_rd_hold = {HOLD_W{1'b0}};
     if (reg_rd_in_coef) begin
+      reg_rd_shadowed = 1'b1;
       reg_rd_data[COEF_W-1:0] = reg_coef_shadow[reg_rd_coef_idx*COEF_W+:COEF_W];
     end else if (reg_rd_in_stage) begin
+      reg_rd_shadowed = (reg_rd_ofs <= OFS_TRIM_LIMIT_HI);
       case (reg_rd_ofs)
         OFS_BUDGET_LO: reg_rd_data = reg_budget_shadow[reg_rd_stage*E_W+:APB_DATA_W];
         OFS_BUDGET_HI: reg_rd_data[HI_W-1:0] = reg_budget_shadow[reg_rd_stage*E_W+APB_DATA_W+:HI_W];
@@ -292,11 +295,11 @@ module mpc_regs #(
         ADDR_CAP: reg_rd_data = reg_cap;
         ADDR_CTRL: begin
           reg_rd_data[CTRL_ENABLE] = reg_enable_q;
-          reg_rd_data[CTRL_COMMIT] = reg_commit_pending_q;
+          reg_rd_data[CTRL_COMMIT] = reg_commit_pending;
         end
         ADDR_STATUS: begin
           reg_rd_data[STATUS_TRIPPED] = trp_active;
-          reg_rd_data[STATUS_COMMIT_PENDING] = reg_commit_pending_q;
+          reg_rd_data[STATUS_COMMIT_PENDING] = reg_commit_pending;
           reg_rd_data[STATUS_DROPPING] = int_dropping;
           reg_rd_data[STATUS_IDLE] = pb_idle & ~int_in_layer;
           reg_rd_data[STATUS_RUNNING] = pb_running;
@@ -317,12 +320,22 @@ module mpc_regs #(
         reg_rd_data[CODE_W-1:0] = reg_therm_limit_q[2*CODE_W+:CODE_W];
         ADDR_THERM_LIMIT0 + 3 * ADDR_WORD:
         reg_rd_data[CODE_W-1:0] = reg_therm_limit_q[3*CODE_W+:CODE_W];
-        ADDR_LEAD: reg_rd_data[LEAD_W-1:0] = reg_lead_shadow_q;
-        ADDR_COOLDOWN: reg_rd_data[COOLDOWN_W-1:0] = reg_cooldown_shadow_q;
-        ADDR_DEFER_MAX: reg_rd_data[DEFER_W-1:0] = reg_defer_max_shadow_q;
+        ADDR_LEAD: begin
+          reg_rd_shadowed = 1'b1;
+          reg_rd_data[LEAD_W-1:0] = reg_lead_shadow;
+        end
+        ADDR_COOLDOWN: begin
+          reg_rd_shadowed = 1'b1;
+          reg_rd_data[COOLDOWN_W-1:0] = reg_cooldown_shadow;
+        end
+        ADDR_DEFER_MAX: begin
+          reg_rd_shadowed = 1'b1;
+          reg_rd_data[DEFER_W-1:0] = reg_defer_max_shadow;
+        end
         ADDR_SHIFT: begin
+          reg_rd_shadowed = 1'b1;
           for (index = 0; index < NUM_STAGES; index = index + 1) begin
-            reg_rd_data[8*index+:SHIFT_W] = reg_shift_shadow_q[index*SHIFT_W+:SHIFT_W];
+            reg_rd_data[8*index+:SHIFT_W] = reg_shift_shadow[index*SHIFT_W+:SHIFT_W];
           end
         end
         ADDR_CNT_ADMITTED: reg_rd_data = reg_count_q[0*APB_DATA_W+:APB_DATA_W];
@@ -371,7 +384,8 @@ module mpc_regs #(
       reg_log_lost_clear_q <= 1'b0;
     end else begin
       reg_ready_q <= 1'b1;
-      reg_error_q <= reg_capture & ~reg_rd_hit;
+      // a shadow write while a commit is pending is refused, so both copies see one set
+      reg_error_q <= reg_capture & (~reg_rd_hit | (pwrite & reg_rd_shadowed & reg_commit_pending));
       reg_trip_clear_q <= reg_capture & pwrite & (reg_rd_addr == ADDR_TRIP_CTRL) &
           pstrb[TRIP_CTRL_CLEAR/8] & pwdata[TRIP_CTRL_CLEAR];
       reg_log_pop_q <= reg_capture & pwrite & (reg_rd_addr == ADDR_LOG_POP) & reg_log_on;
@@ -413,6 +427,7 @@ module mpc_regs #(
       {{(NUM_COUNTERS - 1) {1'b0}}, reg_wr & reg_wr_in_count} << reg_wr_count_idx;
 
   wire reg_wr_ctrl = reg_wr & (reg_addr_q == ADDR_CTRL) & pstrb[0];
+  wire reg_wr_commit = reg_wr_ctrl & pwdata[CTRL_COMMIT];
   wire reg_wr_irq_status = reg_wr & (reg_addr_q == ADDR_IRQ_STATUS);
   wire reg_wr_irq_enable = reg_wr & (reg_addr_q == ADDR_IRQ_ENABLE);
   wire reg_wr_trip_ctrl = reg_wr & (reg_addr_q == ADDR_TRIP_CTRL);
@@ -432,7 +447,7 @@ module mpc_regs #(
   assign reg_irq_set[IRQ_FORMAT] = int_format_evt;
   assign reg_irq_set[IRQ_LOG] = log_write_evt;
   assign reg_irq_set[IRQ_LOG_LOST] = log_lost_evt;
-  assign reg_irq_set[IRQ_COMMIT_DONE] = int_commit_go;
+  assign reg_irq_set[IRQ_COMMIT_DONE] = reg_commit_done;
 
   wire [NUM_IRQ-1:0] reg_irq_clear = reg_wr_irq_status ? reg_wr_bits[NUM_IRQ-1:0] : {NUM_IRQ{1'b0}};
   wire [NUM_IRQ-1:0] reg_irq_status_d = (reg_irq_status_q & ~reg_irq_clear) | reg_irq_set;
@@ -443,7 +458,6 @@ module mpc_regs #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_enable_q <= 1'b1;
-      reg_commit_pending_q <= 1'b0;
       reg_flush_q <= 1'b0;
       reg_irq_status_q <= {NUM_IRQ{1'b0}};
       reg_irq_enable_q <= {NUM_IRQ{1'b0}};
@@ -456,11 +470,6 @@ module mpc_regs #(
         reg_enable_q <= pwdata[CTRL_ENABLE];
       end
       reg_flush_q <= reg_wr_ctrl & pwdata[CTRL_FLUSH];
-      if (int_commit_go) begin
-        reg_commit_pending_q <= 1'b0;
-      end else if (reg_wr_ctrl & pwdata[CTRL_COMMIT]) begin
-        reg_commit_pending_q <= 1'b1;
-      end
 
       reg_irq_status_q <= reg_irq_status_d;
       reg_irq_enable_q <= reg_irq_enable_d;
@@ -477,45 +486,6 @@ module mpc_regs #(
       end
 
       reg_time_q <= reg_time_q + 1'b1;
-    end
-  end
-
-  // global shadowed registers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_lead_shadow_q <= RESET_LEAD;
-      reg_lead_q <= RESET_LEAD;
-      reg_cooldown_shadow_q <= RESET_COOLDOWN;
-      reg_cooldown_q <= RESET_COOLDOWN;
-      reg_defer_max_shadow_q <= RESET_DEFER_MAX;
-      reg_defer_max_q <= RESET_DEFER_MAX;
-      reg_shift_shadow_q <= {(NUM_STAGES * SHIFT_W) {1'b0}};
-      reg_shift_q <= {(NUM_STAGES * SHIFT_W) {1'b0}};
-    end else begin
-      if (reg_wr_lead) begin
-        reg_lead_shadow_q <= (reg_lead_shadow_q & reg_wr_keep[LEAD_W-1:0]) | reg_wr_bits[LEAD_W-1:0];
-      end
-      if (reg_wr_cooldown) begin
-        reg_cooldown_shadow_q <= (reg_cooldown_shadow_q & reg_wr_keep[COOLDOWN_W-1:0]) |
-            reg_wr_bits[COOLDOWN_W-1:0];
-      end
-      if (reg_wr_defer_max) begin
-        reg_defer_max_shadow_q <= (reg_defer_max_shadow_q & reg_wr_keep[DEFER_W-1:0]) |
-            reg_wr_bits[DEFER_W-1:0];
-      end
-      if (reg_wr_shift) begin
-        for (index = 0; index < NUM_STAGES; index = index + 1) begin
-          reg_shift_shadow_q[index*SHIFT_W+:SHIFT_W] <=
-              (reg_shift_shadow_q[index*SHIFT_W+:SHIFT_W] & reg_wr_keep[8*index+:SHIFT_W]) |
-              reg_wr_bits[8*index+:SHIFT_W];
-        end
-      end
-      if (int_commit_go) begin
-        reg_lead_q <= reg_lead_shadow_q;
-        reg_cooldown_q <= reg_cooldown_shadow_q;
-        reg_defer_max_q <= reg_defer_max_shadow_q;
-        reg_shift_q <= reg_shift_shadow_q;
-      end
     end
   end
 
@@ -541,213 +511,63 @@ module mpc_regs #(
     end
   endgenerate
 
-  // per-stage registers
-  genvar stage;
-  generate
-    for (stage = 0; stage < NUM_STAGES; stage = stage + 1) begin : g_stage
-      wire wr_budget_lo = reg_wr_stage_sel[stage] & (reg_wr_ofs == OFS_BUDGET_LO);
-      wire wr_budget_hi = reg_wr_stage_sel[stage] & (reg_wr_ofs == OFS_BUDGET_HI);
-      wire wr_c1 = reg_wr_stage_sel[stage] & (reg_wr_ofs == OFS_C1);
-      wire wr_bias_xy = reg_wr_stage_sel[stage] & (reg_wr_ofs == OFS_BIAS_XY);
-      wire wr_bias_flux = reg_wr_stage_sel[stage] & (reg_wr_ofs == OFS_BIAS_FLUX);
-      wire wr_bias_ro = reg_wr_stage_sel[stage] & (reg_wr_ofs == OFS_BIAS_RO);
-
-      reg [E_W-1:0] reg_budget_shadow_q;
-      reg [E_W-1:0] reg_budget_q;
-      reg [FRAC_W-1:0] reg_c1_shadow_q;
-      reg [FRAC_W-1:0] reg_c1_q;
-      reg [NUM_CLASS*BIAS_W-1:0] reg_bias_shadow_q;
-      reg [NUM_CLASS*BIAS_W-1:0] reg_bias_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          reg_budget_shadow_q <= E_MAX;
-          reg_budget_q <= E_MAX;
-          reg_c1_shadow_q <= {FRAC_W{1'b0}};
-          reg_c1_q <= {FRAC_W{1'b0}};
-          reg_bias_shadow_q <= {(NUM_CLASS * BIAS_W) {1'b0}};
-          reg_bias_q <= {(NUM_CLASS * BIAS_W) {1'b0}};
-        end else begin
-          if (wr_budget_lo) begin
-            reg_budget_shadow_q[APB_DATA_W-1:0] <= (reg_budget_shadow_q[APB_DATA_W-1:0] & reg_wr_keep) |
-                reg_wr_bits;
-          end
-          if (wr_budget_hi) begin
-            reg_budget_shadow_q[E_W-1:APB_DATA_W] <=
-                (reg_budget_shadow_q[E_W-1:APB_DATA_W] & reg_wr_keep[HI_W-1:0]) | reg_wr_bits[HI_W-1:0];
-          end
-          if (wr_c1) begin
-            reg_c1_shadow_q <= (reg_c1_shadow_q & reg_wr_keep) | reg_wr_bits;
-          end
-          if (wr_bias_xy) begin
-            reg_bias_shadow_q[CLASS_XY*BIAS_W+:BIAS_W] <=
-                (reg_bias_shadow_q[CLASS_XY*BIAS_W+:BIAS_W] & reg_wr_keep[BIAS_W-1:0]) |
-                reg_wr_bits[BIAS_W-1:0];
-          end
-          if (wr_bias_flux) begin
-            reg_bias_shadow_q[CLASS_FLUX*BIAS_W+:BIAS_W] <=
-                (reg_bias_shadow_q[CLASS_FLUX*BIAS_W+:BIAS_W] & reg_wr_keep[BIAS_W-1:0]) |
-                reg_wr_bits[BIAS_W-1:0];
-          end
-          if (wr_bias_ro) begin
-            reg_bias_shadow_q[CLASS_RO*BIAS_W+:BIAS_W] <=
-                (reg_bias_shadow_q[CLASS_RO*BIAS_W+:BIAS_W] & reg_wr_keep[BIAS_W-1:0]) |
-                reg_wr_bits[BIAS_W-1:0];
-          end
-          if (int_commit_go) begin
-            reg_budget_q <= reg_budget_shadow_q;
-            reg_c1_q <= reg_c1_shadow_q;
-            reg_bias_q <= reg_bias_shadow_q;
-          end
-        end
-      end
-
-      assign reg_budget_shadow[stage*E_W+:E_W] = reg_budget_shadow_q;
-      assign reg_budget[stage*E_W+:E_W] = reg_budget_q;
-      assign reg_c1_shadow[stage*FRAC_W+:FRAC_W] = reg_c1_shadow_q;
-      assign reg_c1[stage*FRAC_W+:FRAC_W] = reg_c1_q;
-      assign reg_bias_shadow[stage*NUM_CLASS*BIAS_W+:NUM_CLASS*BIAS_W] = reg_bias_shadow_q;
-      assign reg_bias[stage*NUM_CLASS*BIAS_W+:NUM_CLASS*BIAS_W] = reg_bias_q;
-
-      // second section on stages 2 and 3 only
-      if ((SECOND_SECTION_EN != 0) && (stage >= 2)) begin : g_c2
-        wire wr_c2 = reg_wr_stage_sel[stage] & (reg_wr_ofs == OFS_C2);
-        reg [FRAC_W-1:0] reg_c2_shadow_q;
-        reg [FRAC_W-1:0] reg_c2_q;
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            reg_c2_shadow_q <= {FRAC_W{1'b0}};
-            reg_c2_q <= {FRAC_W{1'b0}};
-          end else begin
-            if (wr_c2) begin
-              reg_c2_shadow_q <= (reg_c2_shadow_q & reg_wr_keep) | reg_wr_bits;
-            end
-            if (int_commit_go) begin
-              reg_c2_q <= reg_c2_shadow_q;
-            end
-          end
-        end
-
-        assign reg_c2_shadow[stage*FRAC_W+:FRAC_W] = reg_c2_shadow_q;
-        assign reg_c2[stage*FRAC_W+:FRAC_W] = reg_c2_q;
-      end else begin : g_no_c2
-        assign reg_c2_shadow[stage*FRAC_W+:FRAC_W] = {FRAC_W{1'b0}};
-        assign reg_c2[stage*FRAC_W+:FRAC_W] = {FRAC_W{1'b0}};
-      end
-
-      if (TRIM_EN != 0) begin : g_trim
-        wire wr_base = reg_wr_stage_sel[stage] & (reg_wr_ofs == OFS_TRIM_BASE);
-        wire wr_gain = reg_wr_stage_sel[stage] & (reg_wr_ofs == OFS_TRIM_GAIN);
-        wire wr_shift = reg_wr_stage_sel[stage] & (reg_wr_ofs == OFS_TRIM_SHIFT);
-        wire wr_limit_lo = reg_wr_stage_sel[stage] & (reg_wr_ofs == OFS_TRIM_LIMIT_LO);
-        wire wr_limit_hi = reg_wr_stage_sel[stage] & (reg_wr_ofs == OFS_TRIM_LIMIT_HI);
-        reg [CODE_W-1:0] reg_trim_base_shadow_q;
-        reg [CODE_W-1:0] reg_trim_base_q;
-        reg [GAIN_W-1:0] reg_trim_gain_shadow_q;
-        reg [GAIN_W-1:0] reg_trim_gain_q;
-        reg [SHIFT_W-1:0] reg_trim_shift_shadow_q;
-        reg [SHIFT_W-1:0] reg_trim_shift_q;
-        reg [E_W-1:0] reg_trim_limit_shadow_q;
-        reg [E_W-1:0] reg_trim_limit_q;
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            reg_trim_base_shadow_q <= {CODE_W{1'b0}};
-            reg_trim_base_q <= {CODE_W{1'b0}};
-            reg_trim_gain_shadow_q <= {GAIN_W{1'b0}};
-            reg_trim_gain_q <= {GAIN_W{1'b0}};
-            reg_trim_shift_shadow_q <= {SHIFT_W{1'b0}};
-            reg_trim_shift_q <= {SHIFT_W{1'b0}};
-            reg_trim_limit_shadow_q <= {E_W{1'b0}};
-            reg_trim_limit_q <= {E_W{1'b0}};
-          end else begin
-            if (wr_base) begin
-              reg_trim_base_shadow_q <= (reg_trim_base_shadow_q & reg_wr_keep[CODE_W-1:0]) | reg_wr_bits[CODE_W-1:0];
-            end
-            if (wr_gain) begin
-              reg_trim_gain_shadow_q <= (reg_trim_gain_shadow_q & reg_wr_keep) | reg_wr_bits;
-            end
-            if (wr_shift) begin
-              reg_trim_shift_shadow_q <= (reg_trim_shift_shadow_q & reg_wr_keep[SHIFT_W-1:0]) |
-                  reg_wr_bits[SHIFT_W-1:0];
-            end
-            if (wr_limit_lo) begin
-              reg_trim_limit_shadow_q[APB_DATA_W-1:0] <= (reg_trim_limit_shadow_q[APB_DATA_W-1:0] & reg_wr_keep) |
-                  reg_wr_bits;
-            end
-            if (wr_limit_hi) begin
-              reg_trim_limit_shadow_q[E_W-1:APB_DATA_W] <=
-                  (reg_trim_limit_shadow_q[E_W-1:APB_DATA_W] & reg_wr_keep[HI_W-1:0]) |
-                  reg_wr_bits[HI_W-1:0];
-            end
-            if (int_commit_go) begin
-              reg_trim_base_q  <= reg_trim_base_shadow_q;
-              reg_trim_gain_q  <= reg_trim_gain_shadow_q;
-              reg_trim_shift_q <= reg_trim_shift_shadow_q;
-              reg_trim_limit_q <= reg_trim_limit_shadow_q;
-            end
-          end
-        end
-
-        assign reg_trim_base_shadow[stage*CODE_W+:CODE_W] = reg_trim_base_shadow_q;
-        assign reg_trim_base[stage*CODE_W+:CODE_W] = reg_trim_base_q;
-        assign reg_trim_gain_shadow[stage*GAIN_W+:GAIN_W] = reg_trim_gain_shadow_q;
-        assign reg_trim_gain[stage*GAIN_W+:GAIN_W] = reg_trim_gain_q;
-        assign reg_trim_shift_shadow[stage*SHIFT_W+:SHIFT_W] = reg_trim_shift_shadow_q;
-        assign reg_trim_shift[stage*SHIFT_W+:SHIFT_W] = reg_trim_shift_q;
-        assign reg_trim_limit_shadow[stage*E_W+:E_W] = reg_trim_limit_shadow_q;
-        assign reg_trim_limit[stage*E_W+:E_W] = reg_trim_limit_q;
-      end else begin : g_no_trim
-        assign reg_trim_base_shadow[stage*CODE_W+:CODE_W] = {CODE_W{1'b0}};
-        assign reg_trim_base[stage*CODE_W+:CODE_W] = {CODE_W{1'b0}};
-        assign reg_trim_gain_shadow[stage*GAIN_W+:GAIN_W] = {GAIN_W{1'b0}};
-        assign reg_trim_gain[stage*GAIN_W+:GAIN_W] = {GAIN_W{1'b0}};
-        assign reg_trim_shift_shadow[stage*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
-        assign reg_trim_shift[stage*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
-        assign reg_trim_limit_shadow[stage*E_W+:E_W] = {E_W{1'b0}};
-        assign reg_trim_limit[stage*E_W+:E_W] = {E_W{1'b0}};
-      end
-    end
-  endgenerate
-
-  // coefficient table
-  genvar word;
-  generate
-    for (word = 0; word < COEF_WORDS; word = word + 1) begin : g_coef
-      reg [COEF_W-1:0] reg_coef_shadow_q;
-      reg [COEF_W-1:0] reg_coef_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          reg_coef_shadow_q <= {COEF_W{1'b0}};
-          reg_coef_q <= {COEF_W{1'b0}};
-        end else begin
-          if (reg_wr_coef_sel[word]) begin
-            reg_coef_shadow_q <= (reg_coef_shadow_q & reg_wr_keep[COEF_W-1:0]) | reg_wr_bits[COEF_W-1:0];
-          end
-          if (int_commit_go) begin
-            reg_coef_q <= reg_coef_shadow_q;
-          end
-        end
-      end
-
-      assign reg_coef_shadow[word*COEF_W+:COEF_W] = reg_coef_shadow_q;
-      assign reg_coef[word*COEF_W+:COEF_W] = reg_coef_q;
-    end
-  endgenerate
+  // shadowed parameters and commit
+  mpc_shadow #(
+      .SECOND_SECTION_EN(SECOND_SECTION_EN),
+      .TRIM_EN          (TRIM_EN)
+  ) u_shadow (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .reg_wr_bits          (reg_wr_bits),
+      .reg_wr_keep          (reg_wr_keep),
+      .reg_wr_lead          (reg_wr_lead),
+      .reg_wr_cooldown      (reg_wr_cooldown),
+      .reg_wr_defer_max     (reg_wr_defer_max),
+      .reg_wr_shift         (reg_wr_shift),
+      .reg_wr_stage_sel     (reg_wr_stage_sel),
+      .reg_wr_ofs           (reg_wr_ofs),
+      .reg_wr_coef_sel      (reg_wr_coef_sel),
+      .reg_commit_write     (reg_wr_commit),
+      .int_commit_go        (int_commit_go),
+      .adm_commit_go        (adm_commit_go),
+      .reg_commit_pending   (reg_commit_pending),
+      .reg_commit_done      (reg_commit_done),
+      .reg_est_commit_req   (reg_est_commit_req),
+      .reg_dec_commit_req   (reg_dec_commit_req),
+      .reg_lead_shadow      (reg_lead_shadow),
+      .reg_cooldown_shadow  (reg_cooldown_shadow),
+      .reg_defer_max_shadow (reg_defer_max_shadow),
+      .reg_shift_shadow     (reg_shift_shadow),
+      .reg_budget_shadow    (reg_budget_shadow),
+      .reg_c1_shadow        (reg_c1_shadow),
+      .reg_c2_shadow        (reg_c2_shadow),
+      .reg_bias_shadow      (reg_bias_shadow),
+      .reg_trim_base_shadow (reg_trim_base_shadow),
+      .reg_trim_gain_shadow (reg_trim_gain_shadow),
+      .reg_trim_shift_shadow(reg_trim_shift_shadow),
+      .reg_trim_limit_shadow(reg_trim_limit_shadow),
+      .reg_coef_shadow      (reg_coef_shadow),
+      .reg_coef             (reg_coef),
+      .reg_shift            (reg_shift),
+      .reg_bias             (reg_bias),
+      .reg_lead             (reg_lead),
+      .reg_cooldown         (reg_cooldown),
+      .reg_defer_max        (reg_defer_max),
+      .reg_budget           (reg_budget),
+      .reg_c1               (reg_c1),
+      .reg_c2               (reg_c2),
+      .reg_trim_base        (reg_trim_base),
+      .reg_trim_gain        (reg_trim_gain),
+      .reg_trim_shift       (reg_trim_shift),
+      .reg_trim_limit       (reg_trim_limit)
+  );
 
   // outputs
   assign prdata = reg_rdata_q;
   assign pready = reg_ready_q;
   assign pslverr = reg_error_q;
   assign reg_enable = reg_enable_q;
-  assign reg_commit_pending = reg_commit_pending_q;
   assign reg_flush = reg_flush_q;
-  assign reg_shift = reg_shift_q;
-  assign reg_lead = reg_lead_q;
-  assign reg_cooldown = reg_cooldown_q;
-  assign reg_defer_max = reg_defer_max_q;
   assign reg_trip_en = reg_trip_ctrl_q[NUM_TRIP_SRC-1:0];
   assign reg_readout_except = reg_trip_ctrl_q[TRIP_CTRL_READOUT_EXCEPT];
   assign reg_therm_limit = reg_therm_limit_q;

@@ -90,7 +90,8 @@ module mpc_top #(
 
   // register outputs
   wire reg_enable;
-  wire reg_commit_pending;
+  wire reg_est_commit_req;
+  wire reg_dec_commit_req;
   wire reg_flush;
   wire [COEF_TABLE_W-1:0] reg_coef;
   wire [NUM_STAGES*SHIFT_W-1:0] reg_shift;
@@ -209,7 +210,7 @@ module mpc_top #(
   wire [DEFER_W-1:0] adm_log_defers;
   wire [TAG_W-1:0] adm_log_tag;
   wire [SHOT_W-1:0] adm_log_shot;
-  wire adm_idle;
+  wire adm_commit_go;
 
   // wake outputs
   wire [NUM_CH-1:0] wak_power;
@@ -254,7 +255,8 @@ module mpc_top #(
       .pready            (pready),
       .pslverr           (pslverr),
       .reg_enable        (reg_enable),
-      .reg_commit_pending(reg_commit_pending),
+      .reg_est_commit_req(reg_est_commit_req),
+      .reg_dec_commit_req(reg_dec_commit_req),
       .reg_flush         (reg_flush),
       .reg_coef          (reg_coef),
       .reg_shift         (reg_shift),
@@ -278,6 +280,7 @@ module mpc_top #(
       .reg_time          (reg_time),
       .irq               (irq),
       .int_commit_go     (int_commit_go),
+      .adm_commit_go     (adm_commit_go),
       .int_dropping      (int_dropping),
       .int_in_layer      (int_in_layer),
       .int_format_evt    (int_format_evt),
@@ -312,11 +315,10 @@ module mpc_top #(
       .s_axis_tdata      (s_axis_tdata),
       .s_axis_tlast      (s_axis_tlast),
       .reg_enable        (reg_enable),
-      .reg_commit_pending(reg_commit_pending),
+      .reg_est_commit_req(reg_est_commit_req),
       .reg_flush         (reg_flush),
       .int_commit_go     (int_commit_go),
       .est_idle          (est_idle),
-      .adm_idle          (adm_idle),
       .pb_que_rd_ptr     (pb_que_rd_ptr),
       .pb_free_valid     (pb_free_valid),
       .adm_abort_valid   (adm_abort_valid),
@@ -470,50 +472,51 @@ module mpc_top #(
   );
 
   mpc_admission u_admission (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .est_rec_valid  (est_rec_valid),
-      .est_rec_desc   (est_rec_desc),
-      .est_rec_pulse  (est_rec_pulse),
-      .est_rec_bias   (est_rec_bias),
-      .est_rec_seq    (est_rec_seq),
-      .est_rec_tag    (est_rec_tag),
-      .est_rec_shot   (est_rec_shot),
-      .est_rec_discard(est_rec_discard),
-      .int_cur_seq    (int_cur_seq),
-      .pb_start_valid (pb_start_valid),
-      .pb_start_desc  (pb_start_desc),
-      .pb_end_valid   (pb_end_valid),
-      .pb_end_desc    (pb_end_desc),
-      .pb_free_valid  (pb_free_valid),
-      .pb_free_desc   (pb_free_desc),
-      .thm_model      (thm_model),
-      .thm_pend       (thm_pend),
-      .thm_publish    (thm_publish),
-      .thm_bias_valid (thm_bias_valid),
-      .thm_bias_dep   (thm_bias_dep),
-      .reg_budget     (reg_budget),
-      .reg_cooldown   (reg_cooldown),
-      .reg_defer_max  (reg_defer_max),
-      .reg_flush      (reg_flush),
-      .trp_set        (trp_set),
-      .adm_admit      (adm_admit),
-      .adm_discard    (adm_discard),
-      .adm_abort_valid(adm_abort_valid),
-      .adm_abort_seq  (adm_abort_seq),
-      .adm_dep_valid  (adm_dep_valid),
-      .adm_dep_pulse  (adm_dep_pulse),
-      .adm_admit_evt  (adm_admit_evt),
-      .adm_defer_evt  (adm_defer_evt),
-      .adm_abort_evt  (adm_abort_evt),
-      .adm_log_valid  (adm_log_valid),
-      .adm_log_kind   (adm_log_kind),
-      .adm_log_cause  (adm_log_cause),
-      .adm_log_stages (adm_log_stages),
-      .adm_log_defers (adm_log_defers),
-      .adm_log_tag    (adm_log_tag),
-      .adm_log_shot   (adm_log_shot),
-      .adm_idle       (adm_idle)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .est_rec_valid     (est_rec_valid),
+      .est_rec_desc      (est_rec_desc),
+      .est_rec_pulse     (est_rec_pulse),
+      .est_rec_bias      (est_rec_bias),
+      .est_rec_seq       (est_rec_seq),
+      .est_rec_tag       (est_rec_tag),
+      .est_rec_shot      (est_rec_shot),
+      .est_rec_discard   (est_rec_discard),
+      .int_cur_seq       (int_cur_seq),
+      .pb_start_valid    (pb_start_valid),
+      .pb_start_desc     (pb_start_desc),
+      .pb_end_valid      (pb_end_valid),
+      .pb_end_desc       (pb_end_desc),
+      .pb_free_valid     (pb_free_valid),
+      .pb_free_desc      (pb_free_desc),
+      .thm_model         (thm_model),
+      .thm_pend          (thm_pend),
+      .thm_publish       (thm_publish),
+      .thm_bias_valid    (thm_bias_valid),
+      .thm_bias_dep      (thm_bias_dep),
+      .reg_budget        (reg_budget),
+      .reg_cooldown      (reg_cooldown),
+      .reg_defer_max     (reg_defer_max),
+      .reg_dec_commit_req(reg_dec_commit_req),
+      .reg_flush         (reg_flush),
+      .trp_set           (trp_set),
+      .adm_admit         (adm_admit),
+      .adm_discard       (adm_discard),
+      .adm_abort_valid   (adm_abort_valid),
+      .adm_abort_seq     (adm_abort_seq),
+      .adm_dep_valid     (adm_dep_valid),
+      .adm_dep_pulse     (adm_dep_pulse),
+      .adm_admit_evt     (adm_admit_evt),
+      .adm_defer_evt     (adm_defer_evt),
+      .adm_abort_evt     (adm_abort_evt),
+      .adm_log_valid     (adm_log_valid),
+      .adm_log_kind      (adm_log_kind),
+      .adm_log_cause     (adm_log_cause),
+      .adm_log_stages    (adm_log_stages),
+      .adm_log_defers    (adm_log_defers),
+      .adm_log_tag       (adm_log_tag),
+      .adm_log_shot      (adm_log_shot),
+      .adm_commit_go     (adm_commit_go)
   );
 
   mpc_wake u_wake (

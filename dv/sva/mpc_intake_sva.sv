@@ -5,8 +5,9 @@ module mpc_intake_sva (
     input logic       s_axis_tready,
     input logic       s_axis_tlast,
     input logic       reg_enable,
-    input logic       reg_commit_pending,
+    input logic       reg_est_commit_req,
     input logic       int_commit_go,
+    input logic       est_idle,
     input logic [9:0] pb_que_rd_ptr,
     input logic       int_que_wr_en,
     input logic [8:0] int_que_wr_idx,
@@ -28,6 +29,8 @@ module mpc_intake_sva (
     input logic       int_do_write,
     input logic       int_do_open,
     input logic       int_closing_s3,
+    input logic       int_port_layer,
+    input logic       int_pipe_empty,
     input logic [9:0] int_wr_ptr,
     input logic [3:0] int_desc_free
 );
@@ -76,8 +79,12 @@ module mpc_intake_sva (
   a_go_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) int_commit_go |=> !int_commit_go);
 
-  a_go_when_pending :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) int_commit_go |-> reg_commit_pending);
+  a_go_when_requested :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) int_commit_go |-> reg_est_commit_req);
+
+  a_go_after_estimates :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+    int_commit_go |-> est_idle && int_pipe_empty);
 
   a_go_takes_no_beat :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) int_commit_go |-> !s_axis_tready);
@@ -85,7 +92,25 @@ module mpc_intake_sva (
   a_go_outside_layer :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) int_commit_go |-> !int_in_layer);
 
+  // the hold never outlasts the estimator draining
+  a_go_once_drained :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+    reg_est_commit_req && !int_commit_go && !int_in_layer && int_pipe_empty && est_idle &&
+        (!int_port_layer || int_dropping) |=> int_commit_go);
+
+  a_go_within_idle_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) $rose(
+      reg_est_commit_req
+  ) && !int_port_layer |-> ##[0:23] int_commit_go);
+
+  a_go_within_layer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+    reg_est_commit_req && s_axis_tvalid && s_axis_tready && s_axis_tlast |-> ##[1:24] int_commit_go);
+
   // store and descriptors
+  a_store_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) que_used <= 10'd512);
+
   a_write_has_room :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) int_do_write |-> que_used < 10'd512);
 
@@ -151,8 +176,9 @@ bind mpc_intake mpc_intake_sva u_sva (
     .s_axis_tready     (s_axis_tready),
     .s_axis_tlast      (s_axis_tlast),
     .reg_enable        (reg_enable),
-    .reg_commit_pending(reg_commit_pending),
+    .reg_est_commit_req(reg_est_commit_req),
     .int_commit_go     (int_commit_go),
+    .est_idle          (est_idle),
     .pb_que_rd_ptr     (pb_que_rd_ptr),
     .int_que_wr_en     (int_que_wr_en),
     .int_que_wr_idx    (int_que_wr_idx),
@@ -174,6 +200,8 @@ bind mpc_intake mpc_intake_sva u_sva (
     .int_do_write      (int_do_write),
     .int_do_open       (int_do_open),
     .int_closing_s3    (int_closing_s3),
+    .int_port_layer    (int_port_layer),
+    .int_pipe_empty    (int_pipe_empty),
     .int_wr_ptr        (int_wr_ptr),
     .int_desc_free     (int_desc_free)
 );

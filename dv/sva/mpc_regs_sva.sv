@@ -14,7 +14,8 @@ module mpc_regs_sva (
     reg_log_pop,
     reg_log_lost_clear,
     reg_commit_pending,
-    int_commit_go,
+    reg_est_commit_req,
+    reg_dec_commit_req,
     irq,
     reg_irq_status_q,
     reg_irq_enable_q
@@ -46,7 +47,8 @@ module mpc_regs_sva (
   input logic reg_log_pop;
   input logic reg_log_lost_clear;
   input logic reg_commit_pending;
-  input logic int_commit_go;
+  input logic reg_est_commit_req;
+  input logic reg_dec_commit_req;
   input logic irq;
   input logic [NUM_IRQ-1:0] reg_irq_status_q;
   input logic [NUM_IRQ-1:0] reg_irq_enable_q;
@@ -121,11 +123,34 @@ module mpc_regs_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) reg_flush |-> $past(apb_done && pwrite));
 
   // commit
-  ap_commit_when_pending :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) int_commit_go |-> reg_commit_pending);
+  wire commit_write = apb_done && pwrite && !pslverr && ((paddr & 12'hFFC) == ADDR_CTRL) &&
+      pstrb[0] && pwdata[CTRL_COMMIT];
 
-  ap_commit_clears_pending :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) int_commit_go |=> !reg_commit_pending);
+  ap_commit_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      commit_write && !reg_commit_pending |=> reg_est_commit_req && reg_dec_commit_req);
+
+  ap_commit_needs_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      $rose(reg_commit_pending) |-> $past(commit_write));
+
+  ap_done_when_pending_clears :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      $fell(reg_commit_pending) |-> reg_irq_status_q[IRQ_COMMIT_DONE]);
+
+  ap_done_only_when_pending_clears :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      $rose(reg_irq_status_q[IRQ_COMMIT_DONE]) |-> $fell(reg_commit_pending));
+
+  // a shadow write while a commit is pending is refused; pending is sampled in the setup cycle
+  wire [11:0] word_addr = paddr & 12'hFFC;
+  wire shadow_addr = (word_addr >= 12'h030 && word_addr <= 12'h03C) ||
+      (word_addr >= 12'h100 && word_addr < 12'h300 && word_addr[6:0] <= 7'h2C) ||
+      (word_addr >= 12'h400 && word_addr < 12'h800);
+
+  ap_shadow_write_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      apb_done && pwrite && shadow_addr |-> pslverr == $past(reg_commit_pending));
 
   // interrupt
   ap_irq_level :
@@ -150,7 +175,8 @@ bind mpc_regs mpc_regs_sva u_sva (
     .reg_log_pop       (reg_log_pop),
     .reg_log_lost_clear(reg_log_lost_clear),
     .reg_commit_pending(reg_commit_pending),
-    .int_commit_go     (int_commit_go),
+    .reg_est_commit_req(reg_est_commit_req),
+    .reg_dec_commit_req(reg_dec_commit_req),
     .irq               (irq),
     .reg_irq_status_q  (reg_irq_status_q),
     .reg_irq_enable_q  (reg_irq_enable_q)

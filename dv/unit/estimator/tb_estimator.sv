@@ -148,6 +148,12 @@ module tb_estimator;
     return quotient;
   endfunction
 
+  function automatic logic [127:0] ceil_shift(input logic [127:0] value, input int unsigned places);
+    logic [127:0] quotient = value >> places;
+    if ((quotient << places) != value) quotient = quotient + 1;
+    return quotient;
+  endfunction
+
   function automatic logic [E_W-1:0] limit(input logic [127:0] value);
     return (value > 128'(E_MAX)) ? E_MAX : value[E_W-1:0];
   endfunction
@@ -174,7 +180,8 @@ module tb_estimator;
     longint awake = longint'(length) + longint'(lead) + window + AWAKE_MARGIN;
     longint power = longint'(count_xy) * bias[stage][CLASS_XY] +
         longint'(count_flux) * bias[stage][CLASS_FLUX] + longint'(count_ro) * bias[stage][CLASS_RO];
-    return limit(rne(128'(power) * 128'(awake), BIAS_FRAC));
+    if (n == 0 || power == 0) return '0;
+    return limit(ceil_shift(128'(power) * 128'(awake), BIAS_FRAC) + 128'(awake / 64) + 128'd2);
   endfunction
 
   // parameters go to the unit only while it is idle
@@ -662,11 +669,12 @@ module tb_estimator;
       wait_idle();
     end
 
-    // 128 / 256 of a unit per cycle rounds half to even on the cycle count
+    // 128 / 256 of a unit per cycle is exact on even B and rounds up on odd B, and B = 124 to
+    // 134 steps over a multiple of 64
     bias = '{default: '{default: 128}};
     lead = 0;
     load_params();
-    for (int length = 1; length <= 8; length++) send_close(length, 1, 0, 0);
+    for (int length = 50; length <= 60; length++) send_close(length, 1, 0, 0);
     wait_idle();
   endtask
 

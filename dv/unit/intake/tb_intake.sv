@@ -4,6 +4,8 @@ module tb_intake;
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int EST_LATENCY = 12;
+  localparam int COMMIT_IDLE_MAX = 24;
+  localparam int COMMIT_DRAIN_MAX = 4;
 
   typedef enum int {
     M_IDLE,
@@ -90,11 +92,10 @@ module tb_intake;
   logic [63:0] s_axis_tdata = '0;
   logic s_axis_tlast = 1'b0;
   logic reg_enable = 1'b1;
-  logic reg_commit_pending = 1'b0;
+  logic reg_est_commit_req = 1'b0;
   logic reg_flush = 1'b0;
   logic int_commit_go;
   logic est_idle;
-  logic adm_idle;
   logic [9:0] pb_que_rd_ptr = '0;
   logic pb_free_valid = 1'b0;
   logic adm_abort_valid = 1'b0;
@@ -144,11 +145,10 @@ module tb_intake;
       .s_axis_tdata      (s_axis_tdata),
       .s_axis_tlast      (s_axis_tlast),
       .reg_enable        (reg_enable),
-      .reg_commit_pending(reg_commit_pending),
+      .reg_est_commit_req(reg_est_commit_req),
       .reg_flush         (reg_flush),
       .int_commit_go     (int_commit_go),
       .est_idle          (est_idle),
-      .adm_idle          (adm_idle),
       .pb_que_rd_ptr     (pb_que_rd_ptr),
       .pb_free_valid     (pb_free_valid),
       .adm_abort_valid   (adm_abort_valid),
@@ -534,12 +534,10 @@ module tb_intake;
     end
   end
 
-  // stand-ins for the estimator and admission
+  // estimator stand-in
   int last_token_cycle = -100;
-  int adm_busy_until = 0;
 
   assign est_idle = !int_est_valid && (cycle - last_token_cycle > EST_LATENCY);
-  assign adm_idle = cycle >= adm_busy_until;
 
   // free-pointer stand-in
   held_t held[$];
@@ -547,6 +545,9 @@ module tb_intake;
   logic freeing = 1'b0;
   int free_delay_max = 8;
   int commit_count = 0;
+  int commit_request_cycle = 0;
+  int commit_latency = 0;
+  int commit_drained = 0;
   int flush_count = 0;
   int abort_count = 0;
   int dut_writes = 0;
@@ -607,7 +608,7 @@ module tb_intake;
       end
       if (s_axis_tvalid && s_axis_tready) begin
         accepted++;
-        if (reg_commit_pending && (m_state == M_IDLE || m_state == M_SHOT))
+        if (reg_est_commit_req && (m_state == M_IDLE || m_state == M_SHOT))
           fail("beat accepted outside a layer while a commit is pending");
         if (int_commit_go) fail("beat accepted in the commit cycle");
         if (reg_flush) flush_hit = 1'b1;
@@ -646,7 +647,6 @@ module tb_intake;
           if (int_est_close !== t.close) begin
             fail($sformatf("token close flag %0b, expected %0b", int_est_close, t.close));
           end else if (t.close) begin
-            adm_busy_until = cycle + EST_LATENCY + $urandom_range(1, 24);
             close_seq = int_est_seq;
             close_discard = int_est_discard;
             if ({int_est_desc, int_est_length, int_est_count_xy, int_est_count_flux,
@@ -744,12 +744,20 @@ module tb_intake;
 
       if (int_commit_go) begin
         commit_count++;
-        if (!reg_commit_pending) fail("commit without a request");
-        if (!est_idle || !adm_idle) fail("commit while the estimator or admission is busy");
+        commit_latency = cycle - commit_request_cycle;
+        if (!reg_est_commit_req) fail("commit without a request");
+        if (!est_idle) fail("commit while the estimator is busy");
         if (m_state == M_LAYER) fail("commit inside a layer");
         if (exp_token.size() != 0 || exp_write.size() != 0 || exp_close.size() != 0)
           fail("commit with work still in the intake");
       end
+
+      // once the estimator has drained outside a layer, the copy follows within a few cycles
+      if (reg_est_commit_req && !int_commit_go && est_idle && m_state != M_LAYER &&
+          exp_token.size() == 0 && exp_write.size() == 0 && exp_close.size() == 0)
+        commit_drained++;
+      else commit_drained = 0;
+      if (commit_drained > COMMIT_DRAIN_MAX) fail("commit held after the estimator drained");
     end
   end
 
@@ -758,7 +766,12 @@ module tb_intake;
 
   always @(posedge clk) commit_seen <= int_commit_go;
 
-  always @(negedge clk) if (commit_seen) reg_commit_pending = 1'b0;
+  always @(negedge clk) if (commit_seen) reg_est_commit_req = 1'b0;
+
+  task automatic request_commit();
+    if (!reg_est_commit_req) commit_request_cycle = cycle;
+    reg_est_commit_req = 1'b1;
+  endtask
 
   // sequencing helpers
 
@@ -800,7 +813,7 @@ module tb_intake;
     gap_left = 0;
     hold_free = 1'b0;
     reg_enable = 1'b1;
-    reg_commit_pending = 1'b0;
+    reg_est_commit_req = 1'b0;
     adm_abort_valid = 1'b0;
     pb_que_rd_ptr = '0;
     dut_wr_ptr = '0;
@@ -1142,28 +1155,56 @@ module tb_intake;
     send(layer_header(209, 200));
     for (int i = 0; i < 20; i++) send(pulse(i, 3, 2, 2 * i));
     wait_stream();
-    reg_commit_pending = 1'b1;
+    request_commit();
     mark = commit_count;
     for (int i = 20; i < 30; i++) send(pulse(i, 3, 2, 2 * i), i == 29);
     good_layer(210, 4);
     wait_quiet();
-    if (commit_count != mark + 1 || reg_commit_pending) fail("commit after a layer");
+    if (commit_count != mark + 1 || reg_est_commit_req) fail("commit after a layer");
 
     // commit while idle
     step(30);
-    reg_commit_pending = 1'b1;
+    request_commit();
     step(40);
-    if (commit_count != mark + 2 || reg_commit_pending) fail("commit while idle");
+    if (commit_count != mark + 2 || reg_est_commit_req) fail("commit while idle");
+    if (commit_latency > COMMIT_IDLE_MAX)
+      fail($sformatf("commit while idle took %0d cycles", commit_latency));
+
+    // commit right behind the last beat of a layer
+    send(layer_header(212, 40));
+    for (int i = 0; i < 8; i++) send(pulse(i, 3, 2, 4 * i), i == 7);
+    while (!(s_axis_tvalid && s_axis_tready && s_axis_tlast)) step();
+    request_commit();
+    step(40);
+    if (commit_count != mark + 3 || reg_est_commit_req) fail("commit behind a layer");
+    if (commit_latency > COMMIT_IDLE_MAX)
+      fail($sformatf("commit behind a layer took %0d cycles", commit_latency));
+    wait_quiet();
 
     // commit while dropping
     send({KIND_RESERVED, 62'h0});
     wait_quiet();
-    reg_commit_pending = 1'b1;
+    request_commit();
     send(pulse(1, 1, 1, 0));
     send(shot_header(45));
     good_layer(211, 3);
     wait_quiet();
-    if (commit_count != mark + 3 || reg_commit_pending) fail("commit while dropping");
+    if (commit_count != mark + 4 || reg_est_commit_req) fail("commit while dropping");
+
+    // A format error closes the layer with no token ahead of the close, so the estimator is
+    // already idle while the close is still in the intake. The copy must wait for it.
+    send(layer_header(214, 64));
+    for (int i = 0; i < 4; i++) send(pulse(i, 3, 2, i));
+    wait_quiet();
+    step(EST_LATENCY + 4);
+    request_commit();
+    send(pulse(5, 3, 0, 6));
+    wait_quiet();
+    step(40);
+    if (commit_count != mark + 5 || reg_est_commit_req) fail("commit behind a format error");
+    send(shot_header(47));
+    good_layer(215, 2);
+    wait_quiet();
     check_status("control end");
   endtask
 
@@ -1402,7 +1443,7 @@ module tb_intake;
           case ($urandom_range(
               0, 30
           ))
-            0: reg_commit_pending = 1'b1;
+            0: request_commit();
             1: begin
               reg_enable = 1'b0;
               step($urandom_range(1, 12));
@@ -1441,7 +1482,7 @@ module tb_intake;
     gap_max = 0;
     wait_quiet();
     step(100);
-    if (reg_commit_pending) fail("random: commit never carried out");
+    if (reg_est_commit_req) fail("random: commit never carried out");
     check_status("random end");
     $display("random: %0d beats, %0d writes, %0d closes (%0d discarded), %0d format errors",
              accepted, m_writes, m_closes, m_discards, m_errors);
