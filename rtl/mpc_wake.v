@@ -31,12 +31,16 @@ module mpc_wake (
   localparam DISTANCE_W = LEN_W + 4;
   localparam REACH_W = LEAD_W + 1;
   localparam LIMIT_W = 5;
+  localparam AGE_W = 2;
   localparam GROUP_SHIFT = 2;
   localparam SPAN_SHIFT = 5;
   localparam [REACH_W-1:0] WINDOW_BASE = WAKE_SPAN + WAKE_SLACK;
   localparam [LIMIT_W-1:0] LIMIT_HOLD = WAKE_SPAN[LIMIT_W-1:0] - 1'b1;
-  localparam [DESC_W-1:0] LAST_STEP = {DESC_W{1'b1}};
   localparam [CNT_W-1:0] GROUP_ROUND = WAKE_MAX - 1;
+  localparam [AGE_W-1:0] AGE_SETTLED = 2;
+  // playback starts a layer four cycles after it sees readiness, and the walker acts on what
+  // it saw a cycle earlier
+  localparam [DISTANCE_W-1:0] START_DELAY = 5;
 
   input wire clk;
   input wire rst_n;
@@ -79,84 +83,165 @@ module mpc_wake (
   wire [NUM_CH-1:0] wak_mask[0:NUM_DESC-1];
   wire [LEN_W-1:0] wak_length[0:NUM_DESC-1];
   wire [LEAD_W-1:0] wak_lead[0:NUM_DESC-1];
+  wire [LEAD_W-1:0] wak_settle[0:NUM_DESC-1];
   wire [NUM_CH-1:0] wak_open_mask[0:NUM_DESC-1];
   wire [NUM_DESC-1:0] wak_closed;
   wire [NUM_DESC-1:0] wak_started;
   wire [NUM_DESC-1:0] wak_discarded;
   wire [NUM_DESC-1:0] wak_admitted;
-  wire [NUM_DESC-1:0] wak_open;
+  wire [NUM_DESC-1:0] wak_begun;
+  wire [NUM_DESC-1:0] wak_walked;
+  wire [NUM_DESC-1:0] wak_awake;
+  wire [NUM_DESC-1:0] wak_unsettled;
   wire [NUM_DESC-1:0] wak_kill;
   wire [NUM_DESC-1:0] wak_end_hit;
   wire [NUM_DESC-1:0] wak_drop_event;
   wire [NUM_DESC-1:0] wak_request;
-  wire [NUM_DESC-1:0] wak_visit_plan;
-  wire [NUM_DESC-1:0] wak_reach_write;
+  wire [NUM_DESC-1:0] wak_begin_hit;
+  wire [NUM_DESC-1:0] wak_walk_mark;
 
   // walker state
   reg [DESC_W-1:0] wak_walk_desc_q;
-  reg [DESC_W-1:0] wak_walk_step_q;
-  reg [DISTANCE_W-1:0] wak_walk_distance_q;
-  reg [DESC_W-1:0] wak_reach_desc_s1;
-  reg wak_reach_valid_s1;
+  reg [AGE_W-1:0] wak_walk_age_q;
+  reg [DISTANCE_W-1:0] wak_ahead_q;
+  reg [DESC_W-1:0] wak_tail_desc_q;
+  reg wak_tail_valid_q;
+  reg wak_fold_s1;
+  reg wak_seat_s1;
+  reg [DISTANCE_W-1:0] wak_fold_wait_s1;
+  reg [LEN_W-1:0] wak_fold_span_s1;
   reg [CNT_W-1:0] wak_asleep_s1;
-  reg [REACH_W-1:0] wak_reach_value;
+  reg [REACH_W-1:0] wak_reach_s2;
+  reg [1:0] wak_grant_history_q;
 
   // grant state
   reg [DESC_W-1:0] wak_sel_desc_s1;
   reg wak_sel_valid_s1;
   reg [NUM_CH-1:0] wak_power_q;
 
-  wire wak_tick = pb_running;
   wire [NUM_CH-1:0] wak_asleep = ~wak_power_q;
   wire [NUM_CH-1:0] wak_idle_pin = ~gen_power_en;
+  wire [NUM_CH-1:0] wak_grant;
+  wire wak_granted;
 
-  // walker visit
-  // the walk restarts at every layer start because the running layer's remaining time is the
-  // base of every distance behind it
-  wire [DESC_W-1:0] wak_visit = wak_walk_desc_q;
-  wire wak_visit_ok = wak_admitted[wak_visit] & ~wak_started[wak_visit];
-  wire wak_visit_skip = wak_closed[wak_visit] & (wak_discarded[wak_visit] | wak_started[wak_visit]);
-  wire wak_walk_restart = pb_start_valid | ~(wak_visit_ok | wak_visit_skip) |
-      (wak_walk_step_q == LAST_STEP);
-  wire [DISTANCE_W-1:0] wak_walk_less = wak_walk_distance_q - {{(DISTANCE_W - 1) {1'b0}}, wak_tick};
-  wire [DISTANCE_W-1:0] wak_walk_aged = (wak_walk_distance_q == {DISTANCE_W{1'b0}}) ? {DISTANCE_W{1'b0}} : wak_walk_less;
-  wire [DISTANCE_W-1:0] wak_walk_after = wak_walk_aged + {{(DISTANCE_W - LEN_W) {1'b0}}, wak_length[wak_visit]};
+  // walker step
+  wire [DESC_W-1:0] wak_walk = wak_walk_desc_q;
+  wire wak_restart = trp_active | (|(wak_drop_event & wak_walked));
+  wire wak_walk_new = wak_closed[wak_walk] & ~wak_walked[wak_walk];
+  wire wak_walk_seat = wak_walk_new & wak_started[wak_walk];
+  wire wak_walk_skip = wak_walk_new & wak_discarded[wak_walk] & ~wak_started[wak_walk];
+  wire wak_walk_queued = wak_walk_new & wak_admitted[wak_walk] & ~wak_started[wak_walk];
+  wire wak_walk_fold = wak_walk_queued & wak_begun[wak_walk] & wak_awake[wak_walk];
+  wire wak_walk_candidate = wak_walk_queued & ~wak_begun[wak_walk];
+  wire wak_walk_advance = ~wak_restart & (wak_walk_seat | wak_walk_skip | wak_walk_fold);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wak_walk_desc_q <= {DESC_W{1'b0}};
-      wak_walk_step_q <= {DESC_W{1'b0}};
-      wak_walk_distance_q <= {DISTANCE_W{1'b0}};
-    end else if (wak_walk_restart) begin
-      wak_walk_desc_q <= pb_head_desc;
-      wak_walk_step_q <= {DESC_W{1'b0}};
-      wak_walk_distance_q  <= pb_running ? {{(DISTANCE_W - LEN_W) {1'b0}}, pb_remain} : {DISTANCE_W{1'b0}};
+      wak_walk_age_q  <= {AGE_W{1'b0}};
     end else begin
-      wak_walk_desc_q <= wak_walk_desc_q + 1'b1;
-      wak_walk_step_q <= wak_walk_step_q + 1'b1;
-      wak_walk_distance_q <= wak_visit_ok ? wak_walk_after : wak_walk_aged;
+      if (wak_restart) begin
+        wak_walk_desc_q <= pb_head_desc;
+      end else if (wak_walk_advance) begin
+        wak_walk_desc_q <= wak_walk_desc_q + 1'b1;
+      end
+      if (wak_restart || wak_walk_advance || !wak_closed[wak_walk]) begin
+        wak_walk_age_q <= {AGE_W{1'b0}};
+      end else if (wak_walk_age_q != AGE_SETTLED) begin
+        wak_walk_age_q <= wak_walk_age_q + 1'b1;
+      end
     end
   end
 
-  // window reach
-  wire [CNT_W-1:0] wak_asleep_groups = (wak_asleep_s1 + GROUP_ROUND) >> GROUP_SHIFT;
+  // readiness horizon of the visited layer
+  reg [DISTANCE_W-1:0] wak_walk_wait;
 
   always @(*) begin
-    wak_reach_value = wak_lead[wak_reach_desc_s1] + WINDOW_BASE;
+    if (wak_ready[wak_walk]) begin
+      wak_walk_wait = START_DELAY;
+    end else if (wak_unsettled[wak_walk]) begin
+      wak_walk_wait = {{(DISTANCE_W - LEAD_W) {1'b0}}, wak_lead[wak_walk]} + START_DELAY + 1'b1;
+    end else begin
+      wak_walk_wait = {{(DISTANCE_W - LEAD_W) {1'b0}}, wak_settle[wak_walk]} + START_DELAY;
+    end
+  end
+
+  wire [LEN_W-1:0] wak_walk_span = (wak_length[wak_walk] == {LEN_W{1'b0}}) ? {LEN_W{1'b0}} :
+      wak_length[wak_walk] - 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wak_fold_s1 <= 1'b0;
+      wak_seat_s1 <= 1'b0;
+      wak_fold_wait_s1 <= {DISTANCE_W{1'b0}};
+      wak_fold_span_s1 <= {LEN_W{1'b0}};
+      wak_tail_desc_q <= {DESC_W{1'b0}};
+      wak_tail_valid_q <= 1'b0;
+    end else begin
+      wak_fold_s1 <= wak_walk_advance & wak_walk_fold;
+      wak_seat_s1 <= wak_walk_advance & wak_walk_seat;
+      wak_fold_wait_s1 <= wak_walk_wait;
+      wak_fold_span_s1 <= wak_walk_span;
+      if (wak_restart) begin
+        wak_tail_valid_q <= 1'b0;
+      end else if (wak_walk_advance && !wak_walk_skip) begin
+        wak_tail_desc_q  <= wak_walk;
+        wak_tail_valid_q <= 1'b1;
+      end else if (pb_free_valid && (pb_free_desc == wak_tail_desc_q)) begin
+        wak_tail_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // expected end of the walked layers
+  // the start of the last walked layer replaces the estimate by its exact end
+  wire wak_tail_start = pb_start_valid & wak_tail_valid_q & (pb_start_desc == wak_tail_desc_q);
+  wire [DISTANCE_W-1:0] wak_running_end = pb_running ?
+      {{(DISTANCE_W - LEN_W) {1'b0}}, pb_remain} : {DISTANCE_W{1'b0}};
+  wire [DISTANCE_W-1:0] wak_ahead_tick = (wak_ahead_q == {DISTANCE_W{1'b0}}) ? {DISTANCE_W{1'b0}} :
+      wak_ahead_q - 1'b1;
+  wire [DISTANCE_W-1:0] wak_ahead_base = (wak_fold_wait_s1 > wak_ahead_q) ? wak_fold_wait_s1 :
+      wak_ahead_q;
+  wire [DISTANCE_W-1:0] wak_ahead_fold = wak_ahead_base +
+      {{(DISTANCE_W - LEN_W) {1'b0}}, wak_fold_span_s1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wak_ahead_q <= {DISTANCE_W{1'b0}};
+    end else if (wak_restart || wak_tail_start || wak_seat_s1) begin
+      wak_ahead_q <= wak_running_end;
+    end else if (wak_fold_s1) begin
+      wak_ahead_q <= wak_ahead_fold;
+    end else begin
+      wak_ahead_q <= wak_ahead_tick;
+    end
+  end
+
+  // window of the candidate
+  wire [  CNT_W-1:0] wak_asleep_groups = (wak_asleep_s1 + GROUP_ROUND) >> GROUP_SHIFT;
+  reg  [REACH_W-1:0] wak_reach_value;
+
+  always @(*) begin
+    wak_reach_value = {1'b0, wak_lead[wak_walk]} + WINDOW_BASE;
     wak_reach_value = wak_reach_value + ({{(REACH_W - CNT_W) {1'b0}}, wak_asleep_groups} << SPAN_SHIFT);
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wak_reach_desc_s1  <= {DESC_W{1'b0}};
-      wak_reach_valid_s1 <= 1'b0;
-      wak_asleep_s1    <= {CNT_W{1'b0}};
+      wak_asleep_s1 <= {CNT_W{1'b0}};
+      wak_reach_s2 <= {REACH_W{1'b0}};
+      wak_grant_history_q <= 2'b00;
     end else begin
-      wak_reach_desc_s1  <= wak_visit;
-      wak_reach_valid_s1 <= wak_visit_ok;
-      wak_asleep_s1    <= count_ones(wak_mask[wak_visit] & wak_asleep);
+      wak_asleep_s1 <= count_ones(wak_mask[wak_walk] & wak_asleep);
+      wak_reach_s2 <= wak_reach_value;
+      wak_grant_history_q <= {wak_grant_history_q[0], wak_granted};
     end
   end
+
+  // the asleep count is two cycles old, so no grant may have landed since it was taken
+  wire wak_window_open = {{(DISTANCE_W - REACH_W) {1'b0}}, wak_reach_s2} >= wak_ahead_q;
+  wire wak_begin_now = wak_walk_candidate & ~wak_restart & (wak_walk_age_q == AGE_SETTLED) &
+      ~(|wak_grant_history_q) & ~wak_granted & wak_window_open;
 
   // gating
   reg [NUM_CH-1:0] wak_keep;
@@ -204,11 +289,11 @@ module mpc_wake (
   wire [WAKE_MAX-1:0] wak_slot_free;
   wire wak_allow = |wak_slot_free;
 
-  wire wak_sel_live = wak_sel_valid_s1 & wak_open[wak_sel_desc_s1] & ~wak_kill[wak_sel_desc_s1];
+  wire wak_sel_live = wak_sel_valid_s1 & wak_begun[wak_sel_desc_s1] & ~wak_kill[wak_sel_desc_s1];
   wire [NUM_CH-1:0] wak_candidate = wak_mask[wak_sel_desc_s1] & wak_asleep & ~trp_gate &
       {NUM_CH{wak_sel_live & wak_allow}};
-  wire [NUM_CH-1:0] wak_grant = wak_candidate & (~wak_candidate + 1'b1);
-  wire wak_granted = |wak_candidate;
+  assign wak_grant   = wak_candidate & (~wak_candidate + 1'b1);
+  assign wak_granted = |wak_candidate;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,12 +340,9 @@ module mpc_wake (
       reg dropped_q;
       reg started_q;
       reg drop_seen_q;
-      reg planned_q;
-      reg open_q;
-      reg reach_valid_q;
+      reg begun_q;
+      reg walked_q;
       reg [LEAD_W-1:0] lead_q;
-      reg [DISTANCE_W-1:0] distance_q;
-      reg [REACH_W-1:0] reach_q;
       reg [LEAD_W-1:0] settle_q;
       reg ready_q;
 
@@ -274,29 +356,28 @@ module mpc_wake (
       wire drop_event = closed_q & discarded & ~started & ~drop_seen_q;
       wire trip_hit = trp_active & (|(mask_q & trp_gate));
       wire kill = free_hit | end_hit | (discarded & ~started) | trip_hit;
-      wire head_open = ~pb_running & (pb_head_desc == DESC_ID) & admitted & ~started;
-      wire plan_begin = ~planned_q & (wak_visit_plan[desc] | head_open);
-      wire in_window = planned_q & reach_valid_q & ({{(DISTANCE_W - REACH_W) {1'b0}}, reach_q} >= distance_q);
       wire unsettled = |(mask_q & (wak_asleep | wak_idle_pin));
-      wire [DISTANCE_W-1:0] distance_next = (distance_q == {DISTANCE_W{1'b0}}) ? {DISTANCE_W{1'b0}} :
-          distance_q - {{(DISTANCE_W - 1) {1'b0}}, wak_tick};
 
       assign wak_ready[desc] = ready_q;
       assign wak_mask[desc] = mask_q;
       assign wak_length[desc] = length_q;
       assign wak_lead[desc] = lead_q;
-      assign wak_open_mask[desc] = mask_q & {NUM_CH{open_q & ~kill}};
+      assign wak_settle[desc] = settle_q;
+      assign wak_open_mask[desc] = mask_q & {NUM_CH{begun_q & ~kill}};
       assign wak_closed[desc] = closed_q;
       assign wak_started[desc] = started;
       assign wak_discarded[desc] = discarded;
       assign wak_admitted[desc] = admitted;
-      assign wak_open[desc] = open_q;
+      assign wak_begun[desc] = begun_q;
+      assign wak_walked[desc] = walked_q;
+      assign wak_awake[desc] = ~(|(mask_q & wak_asleep));
+      assign wak_unsettled[desc] = unsettled;
       assign wak_kill[desc] = kill;
       assign wak_end_hit[desc] = end_hit;
       assign wak_drop_event[desc] = drop_event;
-      assign wak_request[desc] = open_q & ~kill & (|(mask_q & wak_asleep & ~trp_gate));
-      assign wak_visit_plan[desc] = wak_visit_ok & (wak_visit == DESC_ID);
-      assign wak_reach_write[desc] = wak_reach_valid_s1 & (wak_reach_desc_s1 == DESC_ID);
+      assign wak_request[desc] = begun_q & ~kill & (|(mask_q & wak_asleep & ~trp_gate));
+      assign wak_begin_hit[desc] = wak_begin_now & (wak_walk == DESC_ID);
+      assign wak_walk_mark[desc] = wak_walk_advance & (wak_walk == DESC_ID);
 
       // layer record
       always @(posedge clk or negedge rst_n) begin
@@ -328,36 +409,30 @@ module mpc_wake (
         end
       end
 
-      // planning and window
+      // planning
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          planned_q <= 1'b0;
-          open_q <= 1'b0;
-          reach_valid_q <= 1'b0;
-          lead_q <= {LEAD_W{1'b0}};
-          distance_q <= {DISTANCE_W{1'b0}};
-          reach_q <= {REACH_W{1'b0}};
+          begun_q  <= 1'b0;
+          walked_q <= 1'b0;
+          lead_q   <= {LEAD_W{1'b0}};
         end else begin
-          if (wak_visit_plan[desc]) begin
-            distance_q <= wak_walk_aged;
-          end else begin
-            distance_q <= distance_next;
-          end
           // the lead of the layer's bias estimate, which no commit can change before the estimate
           if (close_hit) begin
             lead_q <= reg_lead;
           end
-          if (wak_reach_write[desc]) begin
-            reach_q <= wak_reach_value;
-          end
           if (kill) begin
-            planned_q <= 1'b0;
-            open_q <= 1'b0;
-            reach_valid_q <= 1'b0;
-          end else begin
-            planned_q <= planned_q | plan_begin;
-            open_q <= open_q | head_open | in_window;
-            reach_valid_q <= reach_valid_q | (wak_reach_write[desc] & planned_q);
+            begun_q <= 1'b0;
+          end else if (wak_begin_hit[desc]) begin
+            begun_q <= 1'b1;
+          end
+          // a restart marks the started layers as walked, so a walk that wraps stops at the
+          // oldest live layer instead of folding it in again
+          if (free_hit) begin
+            walked_q <= 1'b0;
+          end else if (wak_restart) begin
+            walked_q <= started;
+          end else if (wak_walk_mark[desc]) begin
+            walked_q <= 1'b1;
           end
         end
       end
@@ -369,16 +444,13 @@ module mpc_wake (
           settle_q <= {LEAD_W{1'b0}};
           ready_q  <= 1'b0;
         end else begin
-          if (plan_begin) begin
-            settle_q <= lead_q;
-          end else if (unsettled) begin
+          if (wak_begin_hit[desc] || unsettled) begin
             settle_q <= lead_q;
           end else if (settle_q != {LEAD_W{1'b0}}) begin
             settle_q <= settle_q - 1'b1;
           end
           ready_q <= ~kill & closed_q &
-              ((mask_q == {NUM_CH{1'b0}}) |
-               (planned_q & open_q & ~unsettled & (settle_q == {LEAD_W{1'b0}})));
+              ((mask_q == {NUM_CH{1'b0}}) | (begun_q & ~unsettled & (settle_q == {LEAD_W{1'b0}})));
         end
       end
     end

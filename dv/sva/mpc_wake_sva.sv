@@ -1,15 +1,26 @@
 module mpc_wake_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [63:0] gen_power_en,
-    input logic [63:0] wak_power,
-    input logic        trp_active,
-    input logic [63:0] trp_gate,
-    input logic [63:0] wak_grant,
-    input logic [63:0] wak_clear,
-    input logic [63:0] wak_keep,
-    input logic        wak_allow,
-    input logic [ 3:0] wak_slot_free
+    input logic         clk,
+    input logic         rst_n,
+    input logic [ 63:0] gen_power_en,
+    input logic [ 63:0] wak_power,
+    input logic         trp_active,
+    input logic [ 63:0] trp_gate,
+    input logic [ 63:0] wak_grant,
+    input logic [ 63:0] wak_clear,
+    input logic [ 63:0] wak_keep,
+    input logic         wak_allow,
+    input logic [  3:0] wak_slot_free,
+    input logic         pb_start_valid,
+    input logic [  2:0] pb_start_desc,
+    input logic         pb_end_valid,
+    input logic [  2:0] pb_end_desc,
+    input logic         pb_running,
+    input logic [  2:0] pb_run_desc,
+    input logic [  7:0] wak_begun,
+    input logic [  7:0] wak_drop_event,
+    input logic [511:0] layer_masks,
+    input logic [127:0] layer_leads,
+    input logic [ 63:0] run_mask
 );
 
   // checks start one cycle after reset, because reset releases at a clock edge and the first
@@ -22,6 +33,9 @@ module mpc_wake_sva (
 
   localparam int SPAN = 32;
   localparam int MAX_WAKES = 4;
+  localparam int NUM_DESC = 8;
+  localparam int SLACK = 8;
+  localparam int GATE_DELAY = 2;
 
   logic [63:0] power_prev;
   logic [SPAN-1:0] rise_history;
@@ -88,18 +102,123 @@ module mpc_wake_sva (
   a_limiter_slots :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) wak_allow == (wak_slot_free != '0));
 
+  a_running_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      pb_running && !pb_end_valid && !trp_active
+      |=> ($past(run_mask & wak_power) & ~wak_power) == '0);
+
+  // wake window of each layer, from the cycle its wakes begin
+  logic [31:0] cycle;
+  logic [NUM_DESC-1:0] begun_prev;
+  logic [NUM_DESC-1:0] window_valid;
+  logic [NUM_DESC-1:0] window_tripped;
+  logic [31:0] window_begin[NUM_DESC];
+  logic [31:0] window_bound[NUM_DESC];
+
+  // powered channels each layer accounts for
+  logic [NUM_DESC-1:0] charge_live;
+  logic [63:0] charge_mask[NUM_DESC];
+  logic [63:0] linger_mask[NUM_DESC];
+  logic [1:0] linger_left[NUM_DESC];
+  logic [63:0] charged;
+
+  function automatic logic [63:0] mask_of(input int d);
+    return layer_masks[d*64+:64];
+  endfunction
+
+  function automatic logic [31:0] bound_of(input int d);
+    int asleep;
+    int span;
+    asleep = $countones(mask_of(d) & ~wak_power);
+    span = SPAN * ((asleep + MAX_WAKES - 1) / MAX_WAKES) + SPAN;
+    return 32'(layer_leads[d*16+:16]) + 32'(span + SLACK);
+  endfunction
+
+  always_comb begin
+    charged = '0;
+    for (int d = 0; d < NUM_DESC; d++) begin
+      if (charge_live[d]) charged |= charge_mask[d];
+      if (linger_left[d] != 2'd0) charged |= linger_mask[d];
+    end
+    if (pb_running) charged |= run_mask;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= '0;
+      begun_prev <= '0;
+      window_valid <= '0;
+      window_tripped <= '0;
+      charge_live <= '0;
+      for (int d = 0; d < NUM_DESC; d++) begin
+        window_begin[d] <= '0;
+        window_bound[d] <= '0;
+        charge_mask[d]  <= '0;
+        linger_mask[d]  <= '0;
+        linger_left[d]  <= '0;
+      end
+    end else begin
+      cycle <= cycle + 32'd1;
+      begun_prev <= wak_begun;
+      for (int d = 0; d < NUM_DESC; d++) begin
+        if (linger_left[d] != 2'd0) linger_left[d] <= linger_left[d] - 2'd1;
+        if (wak_begun[d] && !begun_prev[d]) begin
+          window_valid[d] <= 1'b1;
+          window_tripped[d] <= 1'b0;
+          window_begin[d] <= cycle;
+          window_bound[d] <= bound_of(d);
+          charge_live[d] <= 1'b1;
+          charge_mask[d] <= mask_of(d);
+        end
+        if (trp_active) window_tripped[d] <= 1'b1;
+        if (pb_start_valid && pb_start_desc == 3'(d)) window_valid[d] <= 1'b0;
+        if ((pb_end_valid && pb_end_desc == 3'(d)) || wak_drop_event[d]) begin
+          window_valid[d] <= 1'b0;
+          charge_live[d]  <= 1'b0;
+          linger_mask[d]  <= charge_live[d] ? charge_mask[d] : '0;
+          linger_left[d]  <= 2'(GATE_DELAY);
+        end
+      end
+    end
+  end
+
+  a_start_within_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      pb_start_valid && window_valid[pb_start_desc] && !window_tripped[pb_start_desc] && !trp_active
+      |-> cycle - window_begin[pb_start_desc] <= window_bound[pb_start_desc])
+  else
+    $error("layer %0d started %0d cycles after its wakes began, bound %0d", pb_start_desc,
+           cycle - window_begin[pb_start_desc], window_bound[pb_start_desc]);
+
+  a_power_charged :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      (gen_power_en & ~charged) == '0);
+
 endmodule
 
 bind mpc_wake mpc_wake_sva u_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .gen_power_en (gen_power_en),
-    .wak_power    (wak_power),
-    .trp_active   (trp_active),
-    .trp_gate     (trp_gate),
-    .wak_grant    (wak_grant),
-    .wak_clear    (wak_clear),
-    .wak_keep     (wak_keep),
-    .wak_allow    (wak_allow),
-    .wak_slot_free(wak_slot_free)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .gen_power_en  (gen_power_en),
+    .wak_power     (wak_power),
+    .trp_active    (trp_active),
+    .trp_gate      (trp_gate),
+    .wak_grant     (wak_grant),
+    .wak_clear     (wak_clear),
+    .wak_keep      (wak_keep),
+    .wak_allow     (wak_allow),
+    .wak_slot_free (wak_slot_free),
+    .pb_start_valid(pb_start_valid),
+    .pb_start_desc (pb_start_desc),
+    .pb_end_valid  (pb_end_valid),
+    .pb_end_desc   (pb_end_desc),
+    .pb_running    (pb_running),
+    .pb_run_desc   (pb_run_desc),
+    .wak_begun     (wak_begun),
+    .wak_drop_event(wak_drop_event),
+    .layer_masks   ({wak_mask[7], wak_mask[6], wak_mask[5], wak_mask[4],
+                     wak_mask[3], wak_mask[2], wak_mask[1], wak_mask[0]}),
+    .layer_leads   ({wak_lead[7], wak_lead[6], wak_lead[5], wak_lead[4],
+                     wak_lead[3], wak_lead[2], wak_lead[1], wak_lead[0]}),
+    .run_mask      (wak_mask[pb_run_desc])
 );

@@ -8,9 +8,13 @@ module tb_wake;
   localparam int SPAN = 32;
   localparam int MAX_WAKES = 4;
   localparam int SLACK = 8;
+  localparam int GATE_DELAY = 2;
+  localparam int BIAS_PAD = 10;
   localparam int RO_FIRST = 56;
   // readiness is registered and the playback stand-in starts a layer the cycle after it
   localparam int READY_DELAY = 4;
+  // the walker plans from a window value two cycles old, and a grant rises two cycles later
+  localparam int PLAN_DELAY = 4;
   localparam int TABLE = 1024;
   localparam int UNSET = -1;
   localparam int ASLEEP = 32'h7fff_ffff;
@@ -145,6 +149,12 @@ module tb_wake;
   int lay_end[TABLE];
   bit lay_ready_seen[TABLE];
   bit lay_tripped[TABLE];
+  int lay_begin[TABLE];
+  int lay_begin_asleep[TABLE];
+  int lay_gone[TABLE];
+  bit lay_trip_seen[TABLE];
+  int lay_charge[TABLE][NUM_CH];
+  int lay_charge_worst[TABLE];
   int alloc_ptr = 0;
   int free_ptr = 0;
   int decide_ptr = 0;
@@ -169,6 +179,11 @@ module tb_wake;
   int count_trips = 0;
   int count_wakes = 0;
   int last_end = UNSET;
+  int reset_floor = 0;
+  int begun_prev = 0;
+  int worst_charge_margin = ASLEEP;
+  int worst_start_margin = ASLEEP;
+  int count_charged = 0;
 
   function automatic int slot(int index);
     return index % TABLE;
@@ -183,6 +198,19 @@ module tb_wake;
 
   function automatic bit queue_idle();
     return (pend_rd == pend_wr) && (free_ptr == alloc_ptr) && (run_idx < 0);
+  endfunction
+
+  function automatic int wake_span(int asleep);
+    return SPAN * ((asleep + MAX_WAKES - 1) / MAX_WAKES) + SPAN;
+  endfunction
+
+  // cycles for which the bias estimate pays per generator
+  function automatic int bias_cycles(int s);
+    return lay_len[s] + lay_lead[s] + wake_span($countones(lay_mask[s])) + BIAS_PAD;
+  endfunction
+
+  function automatic int start_bound(int s);
+    return lay_lead[s] + wake_span(lay_begin_asleep[s]) + SLACK;
   endfunction
 
   task automatic fail(string what);
@@ -220,6 +248,9 @@ module tb_wake;
     int s;
     rise = gen_power_en & ~gen_prev;
     fall = gen_prev & ~gen_power_en;
+
+    track_begins();
+    charge_power();
 
     if (since_release < SPAN && rise != '0)
       fail($sformatf("wake %0d cycles after reset", since_release));
@@ -283,6 +314,7 @@ module tb_wake;
       for (int i = free_ptr; i < alloc_ptr; i++) begin
         s = slot(i);
         if ((lay_mask[s] & trp_gate) != '0) lay_ready_seen[s] = 1'b0;
+        if (lay_begin[s] != UNSET) lay_trip_seen[s] = 1'b1;
       end
       if (run_idx >= 0) lay_tripped[slot(run_idx)] = 1'b1;
     end
@@ -296,6 +328,76 @@ module tb_wake;
     if (final_check_at == cyc && alloc_ptr == final_check_alloc && pend_rd == pend_wr &&
         gen_power_en != '0) begin
       fail($sformatf("generators %h still powered after the last layer ended", gen_power_en));
+    end
+  endtask
+
+  // wakes begin, as the wake unit reports it
+  task automatic track_begins();
+    int index;
+    int s;
+    for (int d = 0; d < NUM_DESC; d++) begin
+      if (u_wake.wak_begun[d] && !begun_prev[d]) begin
+        index = live_layer(d);
+        if (index < 0) begin
+          fail($sformatf("wakes begun for descriptor %0d with no live layer", d));
+        end else begin
+          s = slot(index);
+          if (lay_admit_at[s] == UNSET || lay_admit_at[s] > cyc) begin
+            fail($sformatf("wakes begun for layer %0d, not admitted", index));
+          end
+          if (lay_begin[s] == UNSET) begin
+            lay_begin[s] = cyc;
+            lay_begin_asleep[s] = $countones(lay_mask[s] & ~wak_power);
+          end
+        end
+      end
+    end
+    begun_prev = u_wake.wak_begun;
+  endtask
+
+  // every powered generator is charged to the oldest begun layer that uses it and did not end
+  // or get discarded more than two cycles before
+  task automatic charge_power();
+    int owner;
+    int s;
+    int margin;
+    int oldest;
+    oldest = (free_ptr - NUM_DESC > reset_floor) ? free_ptr - NUM_DESC : reset_floor;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (gen_power_en[ch]) begin
+        owner = -1;
+        for (int i = oldest; i < alloc_ptr && owner < 0; i++) begin
+          s = slot(i);
+          if (lay_mask[s][ch] && lay_begin[s] != UNSET &&
+              (lay_gone[s] == UNSET || cyc - lay_gone[s] <= GATE_DELAY)) begin
+            owner = i;
+          end
+        end
+        if (owner < 0) begin
+          fail($sformatf("channel %0d powered with no layer to charge", ch));
+        end else begin
+          s = slot(owner);
+          lay_charge[s][ch]++;
+          count_charged++;
+          if (!lay_trip_seen[s]) begin
+            margin = bias_cycles(s) - lay_charge[s][ch];
+            if (margin < worst_charge_margin) worst_charge_margin = margin;
+            if (lay_charge[s][ch] > lay_charge_worst[s]) begin
+              lay_charge_worst[s] = lay_charge[s][ch];
+              if (margin == -1) begin
+                fail($sformatf(
+                     "channel %0d charged to layer %0d past its %0d bias cycles",
+                     ch,
+                     owner,
+                     bias_cycles(
+                         s
+                     )
+                     ));
+              end
+            end
+          end
+        end
+      end
     end
   endtask
 
@@ -318,6 +420,12 @@ module tb_wake;
       lay_end[s] = UNSET;
       lay_ready_seen[s] = 1'b0;
       lay_tripped[s] = 1'b0;
+      lay_begin[s] = UNSET;
+      lay_begin_asleep[s] = 0;
+      lay_gone[s] = UNSET;
+      lay_trip_seen[s] = 1'b0;
+      lay_charge_worst[s] = 0;
+      for (int ch = 0; ch < NUM_CH; ch++) lay_charge[s][ch] = 0;
       int_close_valid <= 1'b1;
       int_close_desc <= 3'(alloc_ptr % NUM_DESC);
       int_close_mask <= pend_mask[p];
@@ -343,7 +451,8 @@ module tb_wake;
     remain_next  = 0;
 
     if (run_idx >= 0 && pb_end_valid) begin
-      lay_end[slot(run_idx)] = cyc;
+      lay_end[slot(run_idx)]  = cyc;
+      lay_gone[slot(run_idx)] = cyc;
       if (run_idx == alloc_ptr - 1 && pend_rd == pend_wr) begin
         final_check_at = cyc + 3;
         final_check_alloc = alloc_ptr;
@@ -421,7 +530,8 @@ module tb_wake;
     s = slot(index);
     d = index % NUM_DESC;
     if (lay_start[s] == UNSET && lay_dec[s] != DISCARD) begin
-      lay_dec[s] = DISCARD;
+      lay_dec[s]  = DISCARD;
+      lay_gone[s] = cyc + 1;
       adm_admit[d]   <= 1'b0;
       adm_discard[d] <= 1'b1;
     end
@@ -476,6 +586,8 @@ module tb_wake;
     pb_remain <= '0;
     pb_run_desc <= '0;
     pb_head_desc <= '0;
+    reset_floor = alloc_ptr;
+    begun_prev  = 0;
   endtask
 
   always @(posedge clk) begin
@@ -487,6 +599,7 @@ module tb_wake;
       if (pb_start_valid) begin
         count_starts++;
         if (last_end == cyc - 1) count_chained++;
+        check_start_window(live_layer(int'(pb_start_desc)));
       end
       if (pb_end_valid) last_end = cyc;
       if (trp_set) count_trips++;
@@ -503,6 +616,27 @@ module tb_wake;
     power_prev = wak_power;
     cyc++;
   end
+
+  // a layer starts within LEAD + W + 8 cycles of its wakes beginning, unless a trip came between
+  task automatic check_start_window(int index);
+    int s;
+    int margin;
+    if (index < 0) return;
+    s = slot(index);
+    if (lay_begin[s] == UNSET || lay_trip_seen[s]) return;
+    margin = start_bound(s) - (cyc - lay_begin[s]);
+    if (margin < worst_start_margin) worst_start_margin = margin;
+    if (margin < 0) begin
+      fail($sformatf(
+           "layer %0d started %0d cycles after its wakes began, bound %0d",
+           index,
+           cyc - lay_begin[s],
+           start_bound(
+               s
+           )
+           ));
+    end
+  endtask
 
   // stimulus helpers
   task automatic push(logic [63:0] mask, int len, int plan, int delay);
@@ -705,6 +839,8 @@ module tb_wake;
     end
     if (first < earliest)
       fail($sformatf("flux wakes began at %0d, earliest allowed %0d", first, earliest));
+    if (first > earliest + PLAN_DELAY)
+      fail($sformatf("flux wakes began at %0d, planned for %0d", first, earliest + PLAN_DELAY));
     if (lay_start[slot(base+1)] != nominal) begin
       fail($sformatf("short layer started at %0d, nominal %0d", lay_start[slot(base+1)], nominal));
     end
@@ -863,10 +999,6 @@ module tb_wake;
     wait_idle(3000);
   endtask
 
-  function automatic int wake_span(int asleep);
-    return SPAN * ((asleep + MAX_WAKES - 1) / MAX_WAKES) + SPAN;
-  endfunction
-
   function automatic int earliest_rise(logic [63:0] mask);
     int first;
     first = UNSET;
@@ -886,6 +1018,113 @@ module tb_wake;
     end
     return last;
   endfunction
+
+  // three layers of 16 asleep channels queued behind a short running layer
+  task automatic case_queued_wakes();
+    int base;
+    int s;
+    int last_ahead;
+    int begin_at;
+    logic [63:0] mask;
+    do_reset();
+    reg_lead = 16'd64;
+    repeat (2 * SPAN) @(negedge clk);
+    base = alloc_ptr;
+    push(64'h1, 100, ADMIT, 2);
+    wait_start(base, 500);
+    for (int k = 1; k <= 3; k++) push(range_mask(16 * k - 8, 16 * k + 7), 200, ADMIT, 2);
+    wait_idle(5000);
+
+    last_ahead = UNSET;
+    for (int k = 1; k <= 3; k++) begin
+      s = slot(base + k);
+      mask = lay_mask[s];
+      begin_at = lay_begin[s];
+      if (begin_at == UNSET) begin
+        fail($sformatf("queued layer %0d never began its wakes", k));
+      end else if (last_ahead != UNSET && begin_at <= last_ahead) begin
+        fail(
+            $sformatf(
+            "queued layer %0d began at %0d, the layer ahead woke until %0d", k, begin_at, last_ahead
+            ));
+      end
+      if (lay_charge_worst[s] > bias_cycles(s)) begin
+        fail($sformatf(
+             "queued layer %0d charged %0d cycles, estimate %0d",
+             k,
+             lay_charge_worst[s],
+             bias_cycles(
+                 s
+             )
+             ));
+      end
+      if (k > 1 && lay_start[s] != lay_start[slot(base+k-1)] + 200) begin
+        fail($sformatf("queued layer %0d started at %0d, not back to back", k, lay_start[s]));
+      end
+      $display(
+          "queued wakes: layer %0d began %0d, woke %0d to %0d, started %0d, charged %0d of %0d", k,
+          begin_at, earliest_rise(mask), latest_rise(mask), lay_start[s], lay_charge_worst[s],
+          bias_cycles(s));
+      last_ahead = latest_rise(mask);
+    end
+  endtask
+
+  // a layer queued behind one that waits for its 32 wakes with no layer running
+  task automatic case_ahead_waiting();
+    int lead;
+    int ahead;
+    int behind;
+    int begin_at;
+    int earliest;
+    lead = 64;
+    do_reset();
+    reg_lead = 16'(lead);
+    repeat (2 * SPAN) @(negedge clk);
+    ahead  = alloc_ptr;
+    behind = ahead + 1;
+    push(range_mask(0, 31), 120, ADMIT, 2);
+    push(range_mask(32, 35), 100, ADMIT, 2);
+    wait_idle(5000);
+
+    if (lay_admit_at[slot(
+            behind
+        )] == UNSET || lay_admit_at[slot(
+            behind
+        )] >= lay_start[slot(
+            ahead
+        )]) begin
+      fail("stimulus: the second layer was not queued while the first waited");
+    end
+    begin_at = lay_begin[slot(behind)];
+    earliest = lay_start[slot(behind)] - lead - wake_span(4) - SLACK;
+    if (begin_at == UNSET || begin_at <= latest_rise(range_mask(0, 31))) begin
+      fail($sformatf(
+           "second layer began at %0d, the first woke until %0d",
+           begin_at,
+           latest_rise(
+               range_mask(0, 31)
+           )
+           ));
+    end
+    if (begin_at < earliest) begin
+      fail($sformatf("second layer began at %0d, its window opens at %0d", begin_at, earliest));
+    end
+    if (lay_start[slot(behind)] != lay_start[slot(ahead)] + 120) begin
+      fail($sformatf(
+           "second layer started at %0d, first at %0d",
+           lay_start[slot(
+               behind
+           )],
+           lay_start[slot(
+               ahead
+           )]
+           ));
+    end
+    $display(
+        "ahead waiting: first started %0d, second began %0d and started %0d, charged %0d of %0d",
+        lay_start[slot(ahead)], begin_at, lay_start[slot(behind)], lay_charge_worst[slot(behind)],
+        bias_cycles(slot(behind)));
+  endtask
 
   task automatic case_idle_plan();
     int lead;
@@ -1254,6 +1493,10 @@ module tb_wake;
       run_random(3000);
     end else if (test == "idle_plan") begin
       case_idle_plan();
+    end else if (test == "queued_wakes") begin
+      case_queued_wakes();
+    end else if (test == "ahead_waiting") begin
+      case_ahead_waiting();
     end else if (test == "lead_commit") begin
       case_lead_commit();
     end else if (test == "readout_except_trip") begin
@@ -1274,6 +1517,11 @@ module tb_wake;
     $display(
         "%s seed %0d: %0d cycles, %0d layers, %0d starts (%0d back to back), %0d wakes, %0d trips",
         test, seed, cyc, alloc_ptr, count_starts, count_chained, count_wakes, count_trips);
+    if (worst_charge_margin != ASLEEP && worst_start_margin != ASLEEP) begin
+      $display("tightest margins: %0d cycles of a bias estimate, %0d cycles of a wake window",
+               worst_charge_margin, worst_start_margin);
+    end
+    if (count_charged == 0 && count_wakes > 0) fail("no powered cycle was charged");
     $display("%0d errors", errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
