@@ -24,6 +24,7 @@ module mpc_admission (
     reg_budget,
     reg_cooldown,
     reg_defer_max,
+    reg_dec_commit_req,
     reg_flush,
     trp_set,
     adm_admit,
@@ -42,21 +43,16 @@ module mpc_admission (
     adm_log_defers,
     adm_log_tag,
     adm_log_shot,
-    adm_idle
+    adm_commit_go
 );
 
   `include "mpc_params.vh"
 
   localparam STAGE_E_W = NUM_STAGES * E_W;
   localparam TABLE_E_W = NUM_DESC * STAGE_E_W;
-  localparam HALF_W = E_W / 2;
-  localparam PART_W = E_W / 3;
-  localparam OWED_CARRY_W = 2;
   localparam PROJ_W = P_W + 1;
+  localparam STAGE_PROJ_W = NUM_STAGES * PROJ_W;
   localparam PROJ_HALF_W = PROJ_W / 2;
-  localparam [1:0] TERM_ADD = 2'd0;
-  localparam [1:0] TERM_DEPOSIT = 2'd1;
-  localparam [1:0] TERM_RELEASE = 2'd2;
   localparam [NUM_DESC-1:0] DESC_ONE = {{(NUM_DESC - 1) {1'b0}}, 1'b1};
   localparam [PROJ_W-E_W-1:0] PROJ_PAD = {(PROJ_W - E_W) {1'b0}};
 
@@ -85,6 +81,7 @@ module mpc_admission (
   input wire [STAGE_E_W-1:0] reg_budget;
   input wire [COOLDOWN_W-1:0] reg_cooldown;
   input wire [DEFER_W-1:0] reg_defer_max;
+  input wire reg_dec_commit_req;
   input wire reg_flush;
   input wire trp_set;
   output wire [NUM_DESC-1:0] adm_admit;
@@ -103,23 +100,12 @@ module mpc_admission (
   output wire [DEFER_W-1:0] adm_log_defers;
   output wire [TAG_W-1:0] adm_log_tag;
   output wire [SHOT_W-1:0] adm_log_shot;
-  output wire adm_idle;
+  output wire adm_commit_go;
 
   function [NUM_DESC-1:0] desc_bit;
     input [DESC_W-1:0] index;
     begin
       desc_bit = DESC_ONE << index;
-    end
-  endfunction
-
-  function [DESC_W-1:0] lowest_desc;
-    input [NUM_DESC-1:0] bits;
-    integer i;
-    begin
-      lowest_desc = {DESC_W{1'b0}};
-      for (i = NUM_DESC - 1; i >= 0; i = i - 1) begin
-        if (bits[i]) lowest_desc = i[DESC_W-1:0];
-      end
     end
   endfunction
 
@@ -161,8 +147,6 @@ module mpc_admission (
   reg [NUM_DESC-1:0] adm_queued_q;
   reg [NUM_DESC-1:0] adm_started_q;
   reg [NUM_DESC-1:0] adm_early_free_q;
-  reg [NUM_DESC-1:0] adm_owing_q;
-  reg [NUM_DESC-1:0] adm_release_q;
   reg [NUM_DESC*SEQ_W-1:0] adm_seq_q;
   reg [NUM_DESC*TAG_W-1:0] adm_tag_q;
   reg [NUM_DESC*SHOT_W-1:0] adm_shot_q;
@@ -177,28 +161,9 @@ module mpc_admission (
   reg [SEQ_W-1:0] adm_last_seq_q;
   reg [SHOT_W-1:0] adm_last_shot_q;
 
-  // running layer and its bias subtraction
+  // running layer
   reg adm_running_q;
   reg [DESC_W-1:0] adm_run_desc_q;
-  reg [STAGE_E_W-1:0] adm_run_bias_q;
-  reg adm_bias_valid_s1;
-  reg [STAGE_E_W-1:0] adm_bias_dep_s1;
-  reg adm_bias_valid_s2;
-  reg [NUM_STAGES*HALF_W-1:0] adm_bias_low_s2;
-  reg [NUM_STAGES*HALF_W-1:0] adm_bias_high_s2;
-  reg [NUM_STAGES-1:0] adm_bias_low_borrow_s2;
-  reg [NUM_STAGES-1:0] adm_bias_high_borrow_s2;
-  reg [NUM_STAGES-1:0] adm_bias_high_equal_s2;
-
-  // owed energy in three parts per stage, and its update term
-  reg [STAGE_E_W-1:0] adm_owed_part_q;
-  reg [NUM_STAGES*2*OWED_CARRY_W-1:0] adm_owed_carry_q;
-  reg adm_term_valid_q;
-  reg [1:0] adm_term_kind_q;
-  reg [DESC_W-1:0] adm_term_desc_q;
-  reg [STAGE_E_W-1:0] adm_term_pulse_q;
-  reg [STAGE_E_W-1:0] adm_term_bias_q;
-  reg adm_term_negate_q;
 
   // evaluation pipeline
   reg adm_eval_s1;
@@ -245,9 +210,16 @@ module mpc_admission (
   reg [SEQ_W-1:0] adm_abort_seq_q;
   reg adm_admit_evt_q;
   reg adm_defer_evt_q;
-  reg adm_dep_valid_q;
-  reg [STAGE_E_W-1:0] adm_dep_pulse_q;
-  reg adm_idle_q;
+  reg adm_commit_go_q;
+
+  // owed energy
+  wire own_add_apply;
+  wire [DESC_W-1:0] own_add_desc;
+  wire own_release_busy;
+  wire [STAGE_PROJ_W-1:0] own_owed_pulse;
+  wire [NUM_STAGES*2-1:0] own_owed_carry;
+  wire [STAGE_PROJ_W-1:0] own_bias_cap;
+  wire [STAGE_PROJ_W-1:0] own_bias_used;
 
   // running layer
   wire adm_run_valid = pb_start_valid | adm_running_q;
@@ -293,9 +265,7 @@ module mpc_admission (
   wire adm_dec_head = |(adm_dec_bit & adm_head_bit & adm_undecided);
   wire adm_dec_trip_hit = adm_trip_abort & (adm_dec_seq == adm_trip_seq);
   wire adm_dec_live = adm_eval_s4 & adm_dec_head & ~adm_dec_trip_hit & ~reg_flush;
-  wire adm_admit_req = adm_dec_live & ~adm_dec_fail;
-  wire adm_release_urgent;
-  wire adm_admit_load = adm_admit_req & ~pb_end_valid & ~adm_release_urgent;
+  wire adm_admit_load = adm_dec_live & ~adm_dec_fail;
   wire adm_defer_now = adm_dec_live & adm_dec_fail & ~adm_dec_exhausted;
   wire adm_budget_abort = adm_dec_live & adm_dec_fail & adm_dec_exhausted;
   wire [NUM_DESC-1:0] adm_budget_hit = {NUM_DESC{adm_budget_abort}} & adm_budget_match;
@@ -315,69 +285,21 @@ module mpc_admission (
       ({NUM_DESC{adm_arrive_discard}} & adm_arrive_bit);
 
   // admit takes effect together with its owed energy
-  wire adm_add_apply = adm_term_valid_q & (adm_term_kind_q == TERM_ADD);
-  wire [NUM_DESC-1:0] adm_add_bit = {NUM_DESC{adm_add_apply}} & desc_bit(adm_term_desc_q);
+  wire [NUM_DESC-1:0] adm_add_bit = {NUM_DESC{own_add_apply}} & desc_bit(own_add_desc);
   wire [NUM_DESC-1:0] adm_admit_now = adm_add_bit & ~adm_discard_now & ~adm_discard_q;
   wire adm_admit_any = |adm_admit_now;
-  wire adm_owed_drop = adm_term_valid_q & (adm_term_kind_q != TERM_ADD);
-  wire [NUM_DESC-1:0] adm_drop_bit = {NUM_DESC{adm_owed_drop}} & desc_bit(adm_term_desc_q);
-
-  // owed energy update term
-  // a record reusing a descriptor overwrites its energies, so a release still queued for that
-  // descriptor goes first; no layer can end while a reused descriptor is released
-  assign adm_release_urgent = |(adm_release_q & adm_arrive_bit);
-  wire adm_release_pending = |adm_release_q;
-
-  // a queued release waits while an admit may load, so the term's data is chosen before the trip
-  // and flush checks have settled
-  wire adm_admit_hold = adm_eval_s4 & ~adm_dec_fail;
-  wire adm_release_load = adm_release_pending & ~pb_end_valid & (adm_release_urgent | ~adm_admit_hold);
-  wire adm_pick_admit = adm_admit_hold & ~adm_release_urgent;
-  wire [DESC_W-1:0] adm_release_first = lowest_desc(adm_release_q);
-  wire [DESC_W-1:0] adm_release_desc = adm_release_urgent ? est_rec_desc : adm_release_first;
-  wire [NUM_DESC-1:0] adm_release_take = {NUM_DESC{adm_release_load}} & desc_bit(adm_release_desc);
-
-  // a record that arrives discarded owes nothing, and the owing bit of a reused descriptor belongs
-  // to the previous record until its release has been taken and applied, so a discard in either of
-  // those cycles must not queue a second release
-  wire [NUM_DESC-1:0] adm_owing_left = adm_owing_q & ~adm_drop_bit & ~adm_release_take;
-  wire [NUM_DESC-1:0] adm_release_set = (adm_discard_now & ~adm_arrive_bit & (adm_owing_left | adm_add_bit)) |
-      (adm_add_bit & adm_discard_q);
-  wire adm_term_load = pb_end_valid | adm_admit_load | adm_release_load;
-  wire [1:0] adm_term_kind = pb_end_valid ? TERM_DEPOSIT : (adm_admit_load ? TERM_ADD : TERM_RELEASE);
-  wire [DESC_W-1:0] adm_term_desc = pb_end_valid ? pb_end_desc :
-      (adm_pick_admit ? adm_dec_desc : adm_release_desc);
-  wire adm_term_negate = pb_end_valid | ~adm_pick_admit;
-  wire [STAGE_E_W-1:0] adm_term_mask = {STAGE_E_W{adm_term_load}};
-  wire [STAGE_E_W-1:0] adm_term_flip = {STAGE_E_W{adm_term_negate}};
-
-  // a deposit takes the bias its layer still owes, with a subtraction that lands in this cycle
-  wire [STAGE_E_W-1:0] adm_run_bias_next;
-  wire [STAGE_E_W-1:0] adm_run_bias_now = adm_bias_valid_s2 ? adm_run_bias_next : adm_run_bias_q;
-  wire [STAGE_E_W-1:0] adm_term_pulse = adm_pulse_q[adm_term_desc*STAGE_E_W+:STAGE_E_W];
-  wire [STAGE_E_W-1:0] adm_term_bias = (pb_end_valid & ~pb_start_valid) ? adm_run_bias_now :
-      adm_bias_q[adm_term_desc*STAGE_E_W+:STAGE_E_W];
 
   // evaluation start
-  wire adm_release_busy = adm_release_pending | (adm_term_valid_q & (adm_term_kind_q == TERM_RELEASE));
-  wire adm_eval_busy = adm_eval_s1 | adm_eval_s2 | adm_eval_s3 | adm_eval_s4 | adm_add_apply;
+  // a requested commit holds new evaluations, so the decision group is copied between two of them
+  wire adm_eval_active = adm_eval_s1 | adm_eval_s2 | adm_eval_s3 | adm_eval_s4;
+  wire adm_eval_busy = adm_eval_active | own_add_apply;
   wire adm_head_ready = |(adm_head_bit & adm_queued_q &
       (adm_wait_q | (adm_deferred_q & {NUM_DESC{(adm_cool_q == {COOLDOWN_W{1'b0}}) & adm_publish_seen_q}})));
-  wire adm_eval_start = adm_head_ready & ~adm_eval_busy & ~adm_release_busy;
+  wire adm_eval_start = adm_head_ready & ~adm_eval_busy & ~own_release_busy & ~reg_dec_commit_req;
   wire adm_head_advance = |(adm_head_bit & adm_queued_q & ~adm_undecided);
   wire [NUM_DESC-1:0] adm_advance_bit = {NUM_DESC{adm_head_advance}} & adm_head_bit;
 
   // per-stage arithmetic
-  wire [OWED_CARRY_W-1:0] adm_owed_carry_in = {adm_term_negate_q, adm_bias_valid_s2};
-
-  wire [STAGE_E_W-1:0] adm_owed;
-  wire [STAGE_E_W-1:0] adm_owed_part_next;
-  wire [NUM_STAGES*2*OWED_CARRY_W-1:0] adm_owed_carry_next;
-  wire [NUM_STAGES*HALF_W-1:0] adm_bias_low;
-  wire [NUM_STAGES*HALF_W-1:0] adm_bias_high;
-  wire [NUM_STAGES-1:0] adm_bias_low_borrow;
-  wire [NUM_STAGES-1:0] adm_bias_high_borrow;
-  wire [NUM_STAGES-1:0] adm_bias_high_equal;
   wire [NUM_STAGES*PROJ_W-1:0] adm_proj_sum;
   wire [NUM_STAGES*PROJ_W-1:0] adm_proj_carry;
   wire [NUM_STAGES*PROJ_HALF_W-1:0] adm_proj_high;
@@ -387,79 +309,40 @@ module mpc_admission (
   genvar s;
   generate
     for (s = 0; s < NUM_STAGES; s = s + 1) begin : g_stage
-      // bias subtraction, stopping at zero
-      // each half is subtracted on its own and the borrows are joined a cycle later, which keeps
-      // every carry chain at 24 bits
-      wire [E_W-1:0] adm_run_bias = adm_run_bias_q[s*E_W+:E_W];
-      wire [E_W-1:0] adm_bias_dep = adm_bias_dep_s1[s*E_W+:E_W];
-      wire [HALF_W-1:0] adm_run_high = adm_run_bias[E_W-1:HALF_W];
-      wire [HALF_W-1:0] adm_dep_high = adm_bias_dep[E_W-1:HALF_W];
-
-      assign {adm_bias_low_borrow[s], adm_bias_low[s*HALF_W+:HALF_W]} =
-          {1'b0, adm_run_bias[HALF_W-1:0]} - {1'b0, adm_bias_dep[HALF_W-1:0]};
-      assign {adm_bias_high_borrow[s], adm_bias_high[s*HALF_W+:HALF_W]} =
-          {1'b0, adm_run_high} - {1'b0, adm_dep_high};
-      assign adm_bias_high_equal[s] = adm_run_high == adm_dep_high;
-
-      wire adm_low_borrow = adm_bias_low_borrow_s2[s];
-      wire [HALF_W-1:0] adm_high_diff = adm_bias_high_s2[s*HALF_W+:HALF_W];
-      wire adm_dep_over = adm_bias_high_borrow_s2[s] | (adm_bias_high_equal_s2[s] & adm_low_borrow);
-      wire adm_take_run = adm_bias_valid_s2 & adm_dep_over;
-      wire adm_take_dep = adm_bias_valid_s2 & ~adm_dep_over;
-
-      assign adm_run_bias_next[s*E_W+:E_W] = adm_dep_over ? {E_W{1'b0}} :
-          {adm_high_diff - {{(HALF_W - 1) {1'b0}}, adm_low_borrow}, adm_bias_low_s2[s*HALF_W+:HALF_W]};
-
-      // owed energy; each part takes the carry out of the part below a cycle later
-      wire [E_W-1:0] adm_add_pulse = adm_term_pulse_q[s*E_W+:E_W];
-      wire [E_W-1:0] adm_add_bias = adm_term_bias_q[s*E_W+:E_W];
-      wire [E_W-1:0] adm_add_take = ({E_W{adm_take_run}} & ~adm_run_bias) |
-          ({E_W{adm_take_dep}} & ~adm_bias_dep);
-      wire [E_W-1:0] adm_part = adm_owed_part_q[s*E_W+:E_W];
-      wire [OWED_CARRY_W-1:0] adm_carry_mid = adm_owed_carry_q[s*2*OWED_CARRY_W+:OWED_CARRY_W];
-      wire [OWED_CARRY_W-1:0] adm_carry_top = adm_owed_carry_q[s*2*OWED_CARRY_W+OWED_CARRY_W+:OWED_CARRY_W];
-      wire [PART_W+OWED_CARRY_W-1:0] adm_sum_low = {2'b00, adm_part[0+:PART_W]} +
-          {2'b00, adm_add_pulse[0+:PART_W]} + {2'b00, adm_add_bias[0+:PART_W]} +
-          {2'b00, adm_add_take[0+:PART_W]} + {{PART_W{1'b0}}, adm_owed_carry_in};
-      wire [PART_W+OWED_CARRY_W-1:0] adm_sum_mid = {2'b00, adm_part[PART_W+:PART_W]} +
-          {2'b00, adm_add_pulse[PART_W+:PART_W]} + {2'b00, adm_add_bias[PART_W+:PART_W]} +
-          {2'b00, adm_add_take[PART_W+:PART_W]} + {{PART_W{1'b0}}, adm_carry_mid};
-      wire [PART_W-1:0] adm_sum_top = adm_part[2*PART_W+:PART_W] + adm_add_pulse[2*PART_W+:PART_W] +
-          adm_add_bias[2*PART_W+:PART_W] + adm_add_take[2*PART_W+:PART_W] +
-          {{(PART_W - OWED_CARRY_W) {1'b0}}, adm_carry_top};
-
-      assign adm_owed_part_next[s*E_W+:E_W] = {
-        adm_sum_top, adm_sum_mid[0+:PART_W], adm_sum_low[0+:PART_W]
-      };
-      assign adm_owed_carry_next[s*2*OWED_CARRY_W+:2*OWED_CARRY_W] = {
-        adm_sum_mid[PART_W+:OWED_CARRY_W], adm_sum_low[PART_W+:OWED_CARRY_W]
-      };
-
-      // owed energy with the carries in flight added
-      wire [PART_W+OWED_CARRY_W-1:0] adm_owed_mid = {2'b00, adm_part[PART_W+:PART_W]} +
-          {{PART_W{1'b0}}, adm_carry_mid};
-      wire [PART_W-1:0] adm_owed_top = adm_part[2*PART_W+:PART_W] +
-          {{(PART_W - OWED_CARRY_W) {1'b0}}, adm_carry_top} +
-          {{(PART_W - OWED_CARRY_W) {1'b0}}, adm_owed_mid[PART_W+:OWED_CARRY_W]};
-
-      assign adm_owed[s*E_W+:E_W] = {adm_owed_top, adm_owed_mid[0+:PART_W], adm_part[0+:PART_W]};
-
       // projection minus budget minus one, as a sum and a carry word
       wire [PROJ_W-1:0] adm_proj_model = {PROJ_PAD, thm_model[s*E_W+:E_W]};
       wire [PROJ_W-1:0] adm_proj_pend = {PROJ_PAD, thm_pend[s*E_W+:E_W]};
-      wire [PROJ_W-1:0] adm_proj_owed = {PROJ_PAD, adm_owed[s*E_W+:E_W]};
+      // the owed pulse energy enters as its two halves and the carry between them, the owed bias
+      // as cap + ~used, and the one that completes that negation takes the free low bit of the
+      // carry word
+      wire [PROJ_W-1:0] adm_proj_owed = own_owed_pulse[s*PROJ_W+:PROJ_W];
+      wire [PROJ_W-1:0] adm_proj_owed_carry = {
+        {(PROJ_W - PROJ_HALF_W - 2) {1'b0}}, own_owed_carry[s*2+:2], {PROJ_HALF_W{1'b0}}
+      };
+      wire [PROJ_W-1:0] adm_proj_cap = own_bias_cap[s*PROJ_W+:PROJ_W];
+      wire [PROJ_W-1:0] adm_proj_used = ~own_bias_used[s*PROJ_W+:PROJ_W];
       wire [PROJ_W-1:0] adm_proj_pulse = {PROJ_PAD, adm_pulse_s1[s*E_W+:E_W]};
       wire [PROJ_W-1:0] adm_proj_bias = {PROJ_PAD, adm_bias_s1[s*E_W+:E_W]};
       wire [PROJ_W-1:0] adm_proj_budget = ~{PROJ_PAD, reg_budget[s*E_W+:E_W]};
       wire [PROJ_W-1:0] adm_sum_a = csa_sum(adm_proj_model, adm_proj_pend, adm_proj_owed);
       wire [PROJ_W-1:0] adm_carry_a = csa_carry(adm_proj_model, adm_proj_pend, adm_proj_owed);
-      wire [PROJ_W-1:0] adm_sum_b = csa_sum(adm_proj_pulse, adm_proj_bias, adm_proj_budget);
-      wire [PROJ_W-1:0] adm_carry_b = csa_carry(adm_proj_pulse, adm_proj_bias, adm_proj_budget);
+      wire [PROJ_W-1:0] adm_sum_b = csa_sum(adm_proj_cap, adm_proj_used, adm_proj_pulse);
+      wire [PROJ_W-1:0] adm_carry_b = csa_carry(adm_proj_cap, adm_proj_used, adm_proj_pulse);
       wire [PROJ_W-1:0] adm_sum_c = csa_sum(adm_sum_a, adm_carry_a, adm_sum_b);
       wire [PROJ_W-1:0] adm_carry_c = csa_carry(adm_sum_a, adm_carry_a, adm_sum_b);
+      wire [PROJ_W-1:0] adm_sum_f = csa_sum(adm_proj_owed_carry, adm_proj_bias, adm_proj_budget);
+      wire [PROJ_W-1:0] adm_carry_f = csa_carry(
+          adm_proj_owed_carry, adm_proj_bias, adm_proj_budget
+      );
+      wire [PROJ_W-1:0] adm_sum_d = csa_sum(adm_carry_b, adm_sum_f, adm_carry_f);
+      wire [PROJ_W-1:0] adm_carry_d = csa_carry(adm_carry_b, adm_sum_f, adm_carry_f);
+      wire [PROJ_W-1:0] adm_sum_e = csa_sum(adm_sum_c, adm_carry_c, adm_sum_d);
+      wire [PROJ_W-1:0] adm_carry_e = csa_carry(adm_sum_c, adm_carry_c, adm_sum_d);
 
-      assign adm_proj_sum[s*PROJ_W+:PROJ_W]   = csa_sum(adm_sum_c, adm_carry_c, adm_carry_b);
-      assign adm_proj_carry[s*PROJ_W+:PROJ_W] = csa_carry(adm_sum_c, adm_carry_c, adm_carry_b);
+      assign adm_proj_sum[s*PROJ_W+:PROJ_W] = csa_sum(adm_sum_e, adm_carry_e, adm_carry_d);
+      assign adm_proj_carry[s*PROJ_W+:PROJ_W] = csa_carry(
+          adm_sum_e, adm_carry_e, adm_carry_d
+      ) | {{(PROJ_W - 1) {1'b0}}, 1'b1};
 
       // the sign is resolved in two halves; a carry out of a + b is a > ~b
       wire [PROJ_HALF_W-1:0] adm_low_sum = adm_proj_sum_s2[s*PROJ_W+:PROJ_HALF_W];
@@ -479,12 +362,12 @@ module mpc_admission (
   wire [3:0] adm_dec_kind = adm_admit_any ? LOG_KIND_ADMIT :
       (adm_defer_now ? LOG_KIND_DEFER : LOG_KIND_ABORT);
   wire [NUM_STAGES-1:0] adm_dec_stages = adm_admit_any ? {NUM_STAGES{1'b0}} : adm_over_s4;
-  wire [DEFER_W-1:0] adm_report_defers = adm_admit_any ? adm_defers_q[adm_term_desc_q*DEFER_W+:DEFER_W] :
+  wire [DEFER_W-1:0] adm_report_defers = adm_admit_any ? adm_defers_q[own_add_desc*DEFER_W+:DEFER_W] :
       adm_dec_defers;
   wire [DEFER_W-1:0] adm_dec_defers_log = adm_defer_now ? adm_dec_defers + 1'b1 : adm_report_defers;
-  wire [TAG_W-1:0] adm_report_tag = adm_admit_any ? adm_tag_q[adm_term_desc_q*TAG_W+:TAG_W] :
+  wire [TAG_W-1:0] adm_report_tag = adm_admit_any ? adm_tag_q[own_add_desc*TAG_W+:TAG_W] :
       adm_tag_q[adm_dec_desc*TAG_W+:TAG_W];
-  wire [SHOT_W-1:0] adm_report_shot = adm_admit_any ? adm_shot_q[adm_term_desc_q*SHOT_W+:SHOT_W] :
+  wire [SHOT_W-1:0] adm_report_shot = adm_admit_any ? adm_shot_q[own_add_desc*SHOT_W+:SHOT_W] :
       adm_shot_q[adm_dec_desc*SHOT_W+:SHOT_W];
 
   wire adm_flush_avail = reg_flush | adm_flush_pend_q;
@@ -531,8 +414,6 @@ module mpc_admission (
       adm_queued_q <= {NUM_DESC{1'b0}};
       adm_started_q <= {NUM_DESC{1'b0}};
       adm_early_free_q <= {NUM_DESC{1'b0}};
-      adm_owing_q <= {NUM_DESC{1'b0}};
-      adm_release_q <= {NUM_DESC{1'b0}};
       adm_seq_q <= {(NUM_DESC * SEQ_W) {1'b0}};
       adm_tag_q <= {(NUM_DESC * TAG_W) {1'b0}};
       adm_shot_q <= {(NUM_DESC * SHOT_W) {1'b0}};
@@ -577,12 +458,6 @@ module mpc_admission (
 
         if (adm_arrive_bit[e]) adm_queued_q[e] <= 1'b1;
         else if (adm_advance_bit[e]) adm_queued_q[e] <= 1'b0;
-
-        if (adm_add_bit[e]) adm_owing_q[e] <= 1'b1;
-        else if (adm_drop_bit[e]) adm_owing_q[e] <= 1'b0;
-
-        if (adm_release_set[e]) adm_release_q[e] <= 1'b1;
-        else if (adm_release_take[e]) adm_release_q[e] <= 1'b0;
       end
     end
   end
@@ -608,8 +483,6 @@ module mpc_admission (
       adm_publish_seen_q <= 1'b0;
       adm_running_q <= 1'b0;
       adm_run_desc_q <= {DESC_W{1'b0}};
-      adm_bias_valid_s1 <= 1'b0;
-      adm_bias_valid_s2 <= 1'b0;
       adm_last_valid_q <= 1'b0;
       adm_last_seq_q <= {SEQ_W{1'b0}};
       adm_last_shot_q <= {SHOT_W{1'b0}};
@@ -628,11 +501,6 @@ module mpc_admission (
       if (pb_end_valid) adm_running_q <= 1'b0;
       else if (pb_start_valid) adm_running_q <= 1'b1;
 
-      // a deposit takes the remaining bias whole when it is captured, so a subtraction that has
-      // not yet reached that remainder is dropped
-      adm_bias_valid_s1 <= thm_bias_valid & adm_run_valid & ~pb_end_valid;
-      adm_bias_valid_s2 <= adm_bias_valid_s1 & ~pb_end_valid;
-
       if (adm_last_update) begin
         adm_last_valid_q <= 1'b1;
         adm_last_seq_q   <= adm_abort_new_seq;
@@ -644,42 +512,34 @@ module mpc_admission (
     end
   end
 
-  // running layer bias
-  always @(posedge clk) begin
-    if (pb_start_valid) adm_run_bias_q <= adm_bias_q[pb_start_desc*STAGE_E_W+:STAGE_E_W];
-    else if (adm_bias_valid_s2) adm_run_bias_q <= adm_run_bias_next;
-    if (thm_bias_valid) adm_bias_dep_s1 <= thm_bias_dep;
-    if (adm_bias_valid_s1) begin
-      adm_bias_low_s2 <= adm_bias_low;
-      adm_bias_high_s2 <= adm_bias_high;
-      adm_bias_low_borrow_s2 <= adm_bias_low_borrow;
-      adm_bias_high_borrow_s2 <= adm_bias_high_borrow;
-      adm_bias_high_equal_s2 <= adm_bias_high_equal;
-    end
-  end
-
   // owed energy
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adm_owed_part_q   <= {STAGE_E_W{1'b0}};
-      adm_owed_carry_q  <= {(NUM_STAGES * 2 * OWED_CARRY_W) {1'b0}};
-      adm_term_valid_q  <= 1'b0;
-      adm_term_kind_q   <= TERM_ADD;
-      adm_term_desc_q   <= {DESC_W{1'b0}};
-      adm_term_pulse_q  <= {STAGE_E_W{1'b0}};
-      adm_term_bias_q   <= {STAGE_E_W{1'b0}};
-      adm_term_negate_q <= 1'b0;
-    end else begin
-      adm_owed_part_q   <= adm_owed_part_next;
-      adm_owed_carry_q  <= adm_owed_carry_next;
-      adm_term_valid_q  <= adm_term_load;
-      adm_term_kind_q   <= adm_term_kind;
-      adm_term_desc_q   <= adm_term_desc;
-      adm_term_pulse_q  <= (adm_term_pulse ^ adm_term_flip) & adm_term_mask;
-      adm_term_bias_q   <= (adm_term_bias ^ adm_term_flip) & adm_term_mask;
-      adm_term_negate_q <= adm_term_load & adm_term_negate;
-    end
-  end
+  mpc_owed u_owed (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .est_rec_valid   (est_rec_valid),
+      .est_rec_desc    (est_rec_desc),
+      .pb_end_valid    (pb_end_valid),
+      .pb_end_desc     (pb_end_desc),
+      .pb_free_valid   (pb_free_valid),
+      .pb_free_desc    (pb_free_desc),
+      .thm_bias_valid  (thm_bias_valid),
+      .thm_bias_dep    (thm_bias_dep),
+      .adm_rec_pulse   (adm_pulse_q),
+      .adm_rec_bias    (adm_bias_q),
+      .adm_admit_load  (adm_admit_load),
+      .adm_dec_desc    (adm_dec_desc),
+      .adm_discard_now (adm_discard_now),
+      .adm_discard     (adm_discard_q),
+      .own_add_apply   (own_add_apply),
+      .own_add_desc    (own_add_desc),
+      .own_release_busy(own_release_busy),
+      .own_dep_valid   (adm_dep_valid),
+      .own_dep_pulse   (adm_dep_pulse),
+      .own_owed_pulse  (own_owed_pulse),
+      .own_owed_carry  (own_owed_carry),
+      .own_bias_cap    (own_bias_cap),
+      .own_bias_used   (own_bias_used)
+  );
 
   // evaluation pipeline control
   always @(posedge clk or negedge rst_n) begin
@@ -696,11 +556,11 @@ module mpc_admission (
       adm_eval_s1 <= adm_eval_start;
 
       // a release still in flight would leave O too high in the sample
-      adm_eval_s2 <= adm_eval_s1 & ~adm_release_busy & ~adm_discard_now[adm_eval_desc_s1];
+      adm_eval_s2 <= adm_eval_s1 & ~own_release_busy & ~adm_discard_now[adm_eval_desc_s1];
 
       // a discarded layer can be freed and its descriptor reused while the evaluation is in flight
       adm_eval_s3 <= adm_eval_s2 & ~adm_discard_now[adm_eval_desc_s2];
-      adm_eval_s4 <= (adm_eval_s3 & ~adm_discard_now[adm_eval_desc_s3]) | (adm_admit_req & ~adm_admit_load);
+      adm_eval_s4 <= adm_eval_s3 & ~adm_discard_now[adm_eval_desc_s3];
       adm_eval_desc_s1 <= adm_head_q;
       adm_eval_desc_s2 <= adm_eval_desc_s1;
       adm_eval_desc_s3 <= adm_eval_desc_s2;
@@ -774,9 +634,7 @@ module mpc_admission (
       adm_abort_seq_q <= {SEQ_W{1'b0}};
       adm_admit_evt_q <= 1'b0;
       adm_defer_evt_q <= 1'b0;
-      adm_dep_valid_q <= 1'b0;
-      adm_dep_pulse_q <= {STAGE_E_W{1'b0}};
-      adm_idle_q <= 1'b1;
+      adm_commit_go_q <= 1'b0;
     end else begin
       adm_log_valid_q <= adm_flush_avail | adm_trip_avail | adm_dec_avail;
       if (adm_flush_win) begin
@@ -808,9 +666,10 @@ module mpc_admission (
           (adm_dec_win & (adm_dec_kind_out == LOG_KIND_ABORT));
       adm_admit_evt_q <= adm_admit_any;
       adm_defer_evt_q <= adm_defer_now;
-      adm_dep_valid_q <= pb_end_valid;
-      if (pb_end_valid) adm_dep_pulse_q <= adm_term_pulse;
-      adm_idle_q <= ~est_rec_valid & ~(|adm_wait_q);
+
+      // s4 in the copy cycle could only come from s3 or s4 in this one, and the request still
+      // holds new starts then
+      adm_commit_go_q <= reg_dec_commit_req & ~adm_commit_go_q & ~adm_eval_active;
     end
   end
 
@@ -818,8 +677,6 @@ module mpc_admission (
   assign adm_discard = adm_discard_q;
   assign adm_abort_valid = adm_abort_valid_q;
   assign adm_abort_seq = adm_abort_seq_q;
-  assign adm_dep_valid = adm_dep_valid_q;
-  assign adm_dep_pulse = adm_dep_pulse_q;
   assign adm_admit_evt = adm_admit_evt_q;
   assign adm_defer_evt = adm_defer_evt_q;
   assign adm_abort_evt = adm_abort_valid_q;
@@ -830,6 +687,6 @@ module mpc_admission (
   assign adm_log_defers = adm_log_defers_q;
   assign adm_log_tag = adm_log_tag_q;
   assign adm_log_shot = adm_log_shot_q;
-  assign adm_idle = adm_idle_q;
+  assign adm_commit_go = adm_commit_go_q;
 
 endmodule

@@ -1,55 +1,61 @@
 module mpc_admission_sva (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          est_rec_valid,
-    input logic [   2:0] est_rec_desc,
-    input logic          pb_start_valid,
-    input logic [   2:0] pb_start_desc,
-    input logic          pb_end_valid,
-    input logic [   2:0] pb_end_desc,
-    input logic          thm_bias_valid,
-    input logic [   7:0] adm_admit,
-    input logic [   7:0] adm_discard,
-    input logic          adm_dep_valid,
-    input logic          adm_abort_valid,
-    input logic          adm_abort_evt,
-    input logic          adm_log_valid,
-    input logic [   3:0] adm_log_kind,
-    input logic          adm_idle,
-    input logic [   7:0] adm_wait_q,
-    input logic [   7:0] adm_deferred_q,
-    input logic [   7:0] adm_queued_q,
-    input logic [   7:0] adm_early_free_q,
-    input logic [   7:0] adm_started_q,
-    input logic [   7:0] adm_owing_q,
-    input logic [   7:0] adm_release_q,
-    input logic [   7:0] adm_release_take,
-    input logic [   7:0] adm_drop_bit,
-    input logic          adm_release_urgent,
-    input logic          adm_term_valid_q,
-    input logic [   1:0] adm_term_kind_q,
-    input logic [   2:0] adm_term_desc_q,
-    input logic [ 191:0] adm_term_pulse_q,
-    input logic [ 191:0] adm_term_bias_q,
-    input logic [   2:0] adm_head_q,
-    input logic          adm_running_q,
-    input logic [   2:0] adm_run_desc_q,
-    input logic [ 191:0] adm_run_bias_q,
-    input logic          adm_bias_valid_s2,
-    input logic [ 191:0] adm_owed,
-    input logic [1535:0] adm_pulse_q,
-    input logic [1535:0] adm_bias_q,
-    input logic          adm_eval_s1,
-    input logic          adm_eval_s2,
-    input logic          adm_eval_s3,
-    input logic          adm_eval_s4,
-    input logic          adm_add_apply,
-    input logic          adm_dec_req,
-    input logic          adm_dec_pend_q,
-    input logic          adm_trip_abort,
-    input logic          adm_trip_pend_q,
-    input logic          reg_flush,
-    input logic          adm_flush_pend_q
+    input logic         clk,
+    input logic         rst_n,
+    input logic         est_rec_valid,
+    input logic [  2:0] est_rec_desc,
+    input logic         pb_start_valid,
+    input logic [  2:0] pb_start_desc,
+    input logic         pb_end_valid,
+    input logic [  2:0] pb_end_desc,
+    input logic [191:0] thm_model,
+    input logic [191:0] thm_pend,
+    input logic         thm_bias_valid,
+    input logic [191:0] reg_budget,
+    input logic         reg_dec_commit_req,
+    input logic         trp_set,
+    input logic         trim_zero,
+    input logic [  7:0] adm_admit,
+    input logic [  7:0] adm_discard,
+    input logic         adm_dep_valid,
+    input logic         adm_abort_valid,
+    input logic         adm_abort_evt,
+    input logic         adm_log_valid,
+    input logic [  3:0] adm_log_kind,
+    input logic         adm_commit_go,
+    input logic [  7:0] adm_wait_q,
+    input logic [  7:0] adm_deferred_q,
+    input logic [  7:0] adm_queued_q,
+    input logic [  7:0] adm_early_free_q,
+    input logic [  2:0] adm_head_q,
+    input logic         adm_running_q,
+    input logic [  2:0] adm_run_desc_q,
+    input logic         adm_eval_s1,
+    input logic         adm_eval_s2,
+    input logic         adm_eval_s3,
+    input logic         adm_eval_s4,
+    input logic         adm_eval_start,
+    input logic         adm_admit_any,
+    input logic         adm_dec_req,
+    input logic         adm_dec_pend_q,
+    input logic         adm_trip_abort,
+    input logic         adm_trip_pend_q,
+    input logic         reg_flush,
+    input logic         adm_flush_pend_q,
+    input logic         own_add_apply,
+    input logic [207:0] own_owed_pulse,
+    input logic [  7:0] own_owed_carry,
+    input logic [  7:0] own_owing_q,
+    input logic [  7:0] own_billed_q,
+    input logic [  7:0] own_release_q,
+    input logic         own_dep_valid_q,
+    input logic         own_rel_valid_q,
+    input logic         own_mark_new_valid_q,
+    input logic         own_mark_valid_q,
+    input logic [211:0] own_cap_q,
+    input logic [211:0] own_used_q,
+    input logic         own_take_valid_q,
+    input logic         own_reach_valid_q,
+    input logic [191:0] thm_bias_dep
 );
 
   // checks start one cycle after reset, because reset releases at a clock edge and the first
@@ -63,48 +69,78 @@ module mpc_admission_sva (
   localparam int NUM_DESC = 8;
   localparam int NUM_STAGES = 4;
   localparam int E_W = 48;
-  localparam int STAGE_E_W = NUM_STAGES * E_W;
+  localparam int COUNT_W = E_W + 5;
+  localparam int SUM_W = E_W + 4;
 
-  // owed energy rebuilt from the table, wide enough to show a wrap; a descriptor whose energy is
-  // leaving O in this cycle counts with the captured term, since a reused descriptor may already
-  // hold its next record, and a started layer counts with the bias it still owes
-  logic [NUM_STAGES*52-1:0] owed_sum;
-  always_comb begin
-    owed_sum = '0;
-    for (int s = 0; s < NUM_STAGES; s++) begin
-      logic [51:0] total;
-      logic [E_W-1:0] pulse_left;
-      logic [E_W-1:0] bias_left;
-      total = '0;
-      pulse_left = ~adm_term_pulse_q[s*E_W+:E_W];
-      bias_left = ~adm_term_bias_q[s*E_W+:E_W];
-      for (int d = 0; d < NUM_DESC; d++) begin
-        if (adm_owing_q[d] && adm_term_valid_q && adm_term_kind_q != 2'd0 && adm_term_desc_q == 3'(d)) begin
-          total = total + 52'(pulse_left) + 52'(bias_left);
-        end else if (adm_owing_q[d] && adm_started_q[d]) begin
-          total = total + 52'(adm_pulse_q[d*STAGE_E_W+s*E_W+:E_W]) + 52'(adm_run_bias_q[s*E_W+:E_W]);
-        end else if (adm_owing_q[d]) begin
-          total = total + 52'(adm_pulse_q[d*STAGE_E_W+s*E_W+:E_W]) +
-              52'(adm_bias_q[d*STAGE_E_W+s*E_W+:E_W]);
-        end
-      end
-      owed_sum[s*52+:52] = total;
+  // budget bound and bias cover
+  // The bound needs a zero trim and the bias and LEAD that the owed layers were estimated with. A
+  // commit may change those through its estimate group, which is not visible here and is copied
+  // before the first beat of the first layer opened after the request. So a commit request, a trip
+  // or a nonzero trim stops both checks until eight more records have arrived (every layer opened
+  // before the request is then recorded), no owed layer is left and the retire marks are used. The
+  // bound then re-arms at the next admission, as it does after a change of reg_budget.
+  logic [3:0] records_q;
+  logic draining_q;
+  logic bound_q;
+  logic [191:0] budget_q;
+  logic bias_entered_q;
+  logic bias_pending_q;
+  logic [191:0] take_q;
+
+  wire settled = own_owing_q == '0 && own_billed_q == '0 && own_release_q == '0 && !own_add_apply &&
+      !own_dep_valid_q && !own_rel_valid_q && !own_mark_new_valid_q && !own_mark_valid_q &&
+      !own_reach_valid_q;
+  wire disturbed = trp_set || reg_dec_commit_req || !trim_zero;
+  wire budget_changed = reg_budget != budget_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_q <= 4'(NUM_DESC);
+      draining_q <= 1'b1;
+      bound_q <= 1'b0;
+      budget_q <= '0;
+      bias_entered_q <= 1'b0;
+      bias_pending_q <= 1'b0;
+    end else begin
+      if (reg_dec_commit_req) records_q <= '0;
+      else if (est_rec_valid && records_q < 4'(NUM_DESC)) records_q <= records_q + 1'b1;
+      if (disturbed) draining_q <= 1'b1;
+      else if (settled && records_q == 4'(NUM_DESC)) draining_q <= 1'b0;
+      if (disturbed || budget_changed) bound_q <= 1'b0;
+      else if (adm_admit_any && !draining_q) bound_q <= 1'b1;
+      budget_q <= reg_budget;
+      if (thm_bias_valid) take_q <= thm_bias_dep;
+      bias_entered_q <= thm_bias_valid;
+      bias_pending_q <= bias_entered_q;
     end
   end
 
-  logic run_bias_bounded;
+  logic within_budget;
+  logic take_covered;
   always_comb begin
-    run_bias_bounded = 1'b1;
+    within_budget = 1'b1;
+    take_covered  = 1'b1;
     for (int s = 0; s < NUM_STAGES; s++) begin
-      if (adm_run_bias_q[s*E_W+:E_W] > adm_bias_q[int'(adm_run_desc_q)*STAGE_E_W+s*E_W+:E_W])
-        run_bias_bounded = 1'b0;
+      logic [COUNT_W-1:0] bias_owed;
+      logic [  SUM_W-1:0] total;
+      bias_owed = own_cap_q[s*COUNT_W+:COUNT_W] - own_used_q[s*COUNT_W+:COUNT_W];
+      total = SUM_W'(thm_model[s*E_W+:E_W]) + SUM_W'(thm_pend[s*E_W+:E_W]) +
+          own_owed_pulse[s*SUM_W+:SUM_W] + (SUM_W'(own_owed_carry[s*2+:2]) << (SUM_W / 2)) +
+          SUM_W'(bias_owed);
+      if (bias_owed >= COUNT_W'(1) << SUM_W || total > SUM_W'(reg_budget[s*E_W+:E_W]))
+        within_budget = 1'b0;
+      if (COUNT_W'(take_q[s*E_W+:E_W]) > bias_owed) take_covered = 1'b0;
     end
   end
 
-  logic [NUM_STAGES*52-1:0] owed_wide;
-  always_comb begin
-    for (int s = 0; s < NUM_STAGES; s++) owed_wide[s*52+:52] = 52'(adm_owed[s*E_W+:E_W]);
-  end
+  // bias_w is in D from the cycle after thm_bias_valid and leaves OB at most two cycles later
+  a_budget_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      bound_q && !bias_entered_q && !bias_pending_q |-> within_budget);
+
+  a_bias_covered :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      own_take_valid_q && !draining_q |-> take_covered);
 
   // decision bits
   a_admit_discard_exclusive :
@@ -113,22 +149,8 @@ module mpc_admission_sva (
   a_start_admitted :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) pb_start_valid |-> adm_admit[pb_start_desc]);
 
-  // owed energy
-  a_owed_zero_when_nothing_owed :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) adm_owing_q == '0 |-> adm_owed == '0);
-
-  a_owed_matches_table :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) owed_wide == owed_sum);
-
-  a_release_still_owed :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) (adm_release_q & ~adm_owing_q) == '0);
-
   a_release_not_admitted :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) (adm_release_q & adm_admit) == '0);
-
-  a_release_drains :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
-      adm_release_q != '0 |-> ##[1:24] adm_release_q == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) (own_release_q & adm_admit) == '0);
 
   // deposits
   a_deposit_after_end :
@@ -146,35 +168,13 @@ module mpc_admission_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
       pb_start_valid && pb_end_valid |-> pb_start_desc == pb_end_desc);
 
-  a_end_owed :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) pb_end_valid |-> adm_owing_q[pb_end_desc]);
-
-  // bias subtraction, one layer at a time and two cycles after bias_w is in D
   a_bias_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) thm_bias_valid |=> !thm_bias_valid);
-
-  a_bias_lands :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
-      thm_bias_valid && (pb_start_valid || adm_running_q) && !pb_end_valid ##1 !pb_end_valid |=>
-      adm_bias_valid_s2);
-
-  a_bias_on_running :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) adm_bias_valid_s2 |-> adm_running_q);
-
-  a_run_bias_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) adm_running_q |-> run_bias_bounded);
+      thm_bias_valid |=> !thm_bias_valid ##1 !thm_bias_valid);
 
   // records and head
   a_arrival_on_clean_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) est_rec_valid |-> !adm_queued_q[est_rec_desc]);
-
-  a_arrival_keeps_owed :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
-      est_rec_valid && adm_owing_q[est_rec_desc] |-> adm_release_take[est_rec_desc] ||
-                                                    adm_drop_bit[est_rec_desc]);
-
-  a_no_deposit_on_reuse :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) adm_release_urgent |-> !pb_end_valid);
 
   a_skipped_record_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
@@ -184,17 +184,30 @@ module mpc_admission_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
       adm_deferred_q != '0 |-> adm_deferred_q == (8'd1 << adm_head_q));
 
-  a_idle_low_after_record :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) est_rec_valid |=> !adm_idle);
-
-  a_idle_means_decided :
-  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) adm_idle |-> adm_wait_q == '0);
-
   // one evaluation in flight
   a_single_evaluation :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) $onehot0(
-      {adm_eval_s1, adm_eval_s2, adm_eval_s3, adm_eval_s4, adm_add_apply}
+      {adm_eval_s1, adm_eval_s2, adm_eval_s3, adm_eval_s4, own_add_apply}
   ));
+
+  // decision group copy between two evaluations
+  a_commit_requested :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) adm_commit_go |-> reg_dec_commit_req);
+
+  a_commit_between_evaluations :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      adm_commit_go |-> !adm_eval_s1 && !adm_eval_s2 && !adm_eval_s3 && !adm_eval_s4 && !adm_eval_start);
+
+  a_commit_holds_starts :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) reg_dec_commit_req |-> !adm_eval_start);
+
+  a_commit_single :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) adm_commit_go |=> !adm_commit_go);
+
+  a_commit_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) $rose(
+      reg_dec_commit_req
+  ) |-> ##[1:8] adm_commit_go);
 
   // report slots never overrun
   a_decision_slot :
@@ -216,56 +229,72 @@ module mpc_admission_sva (
 
 endmodule
 
+// the trim is not visible in the admission unit; a build without it has none, and a testbench can
+// name a signal of its own in MPC_SVA_TRIM_ZERO
+`ifndef MPC_SVA_TRIM_ZERO
+`ifdef MPC_NO_TRIM
+`define MPC_SVA_TRIM_ZERO 1'b1
+`else
+`define MPC_SVA_TRIM_ZERO 1'b0
+`endif
+`endif
+
 bind mpc_admission mpc_admission_sva u_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .est_rec_valid     (est_rec_valid),
-    .est_rec_desc      (est_rec_desc),
-    .pb_start_valid    (pb_start_valid),
-    .pb_start_desc     (pb_start_desc),
-    .pb_end_valid      (pb_end_valid),
-    .pb_end_desc       (pb_end_desc),
-    .thm_bias_valid    (thm_bias_valid),
-    .adm_admit         (adm_admit),
-    .adm_discard       (adm_discard),
-    .adm_dep_valid     (adm_dep_valid),
-    .adm_abort_valid   (adm_abort_valid),
-    .adm_abort_evt     (adm_abort_evt),
-    .adm_log_valid     (adm_log_valid),
-    .adm_log_kind      (adm_log_kind),
-    .adm_idle          (adm_idle),
-    .adm_wait_q        (adm_wait_q),
-    .adm_deferred_q    (adm_deferred_q),
-    .adm_queued_q      (adm_queued_q),
-    .adm_early_free_q  (adm_early_free_q),
-    .adm_started_q     (adm_started_q),
-    .adm_owing_q       (adm_owing_q),
-    .adm_release_q     (adm_release_q),
-    .adm_release_take  (adm_release_take),
-    .adm_drop_bit      (adm_drop_bit),
-    .adm_release_urgent(adm_release_urgent),
-    .adm_term_valid_q  (adm_term_valid_q),
-    .adm_term_kind_q   (adm_term_kind_q),
-    .adm_term_desc_q   (adm_term_desc_q),
-    .adm_term_pulse_q  (adm_term_pulse_q),
-    .adm_term_bias_q   (adm_term_bias_q),
-    .adm_head_q        (adm_head_q),
-    .adm_running_q     (adm_running_q),
-    .adm_run_desc_q    (adm_run_desc_q),
-    .adm_run_bias_q    (adm_run_bias_q),
-    .adm_bias_valid_s2 (adm_bias_valid_s2),
-    .adm_owed          (adm_owed),
-    .adm_pulse_q       (adm_pulse_q),
-    .adm_bias_q        (adm_bias_q),
-    .adm_eval_s1       (adm_eval_s1),
-    .adm_eval_s2       (adm_eval_s2),
-    .adm_eval_s3       (adm_eval_s3),
-    .adm_eval_s4       (adm_eval_s4),
-    .adm_add_apply     (adm_add_apply),
-    .adm_dec_req       (adm_dec_req),
-    .adm_dec_pend_q    (adm_dec_pend_q),
-    .adm_trip_abort    (adm_trip_abort),
-    .adm_trip_pend_q   (adm_trip_pend_q),
-    .reg_flush         (reg_flush),
-    .adm_flush_pend_q  (adm_flush_pend_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .est_rec_valid       (est_rec_valid),
+    .est_rec_desc        (est_rec_desc),
+    .pb_start_valid      (pb_start_valid),
+    .pb_start_desc       (pb_start_desc),
+    .pb_end_valid        (pb_end_valid),
+    .pb_end_desc         (pb_end_desc),
+    .thm_model           (thm_model),
+    .thm_pend            (thm_pend),
+    .thm_bias_valid      (thm_bias_valid),
+    .reg_budget          (reg_budget),
+    .reg_dec_commit_req  (reg_dec_commit_req),
+    .trp_set             (trp_set),
+    .trim_zero           (`MPC_SVA_TRIM_ZERO),
+    .adm_admit           (adm_admit),
+    .adm_discard         (adm_discard),
+    .adm_dep_valid       (adm_dep_valid),
+    .adm_abort_valid     (adm_abort_valid),
+    .adm_abort_evt       (adm_abort_evt),
+    .adm_log_valid       (adm_log_valid),
+    .adm_log_kind        (adm_log_kind),
+    .adm_commit_go       (adm_commit_go),
+    .adm_wait_q          (adm_wait_q),
+    .adm_deferred_q      (adm_deferred_q),
+    .adm_queued_q        (adm_queued_q),
+    .adm_early_free_q    (adm_early_free_q),
+    .adm_head_q          (adm_head_q),
+    .adm_running_q       (adm_running_q),
+    .adm_run_desc_q      (adm_run_desc_q),
+    .adm_eval_s1         (adm_eval_s1),
+    .adm_eval_s2         (adm_eval_s2),
+    .adm_eval_s3         (adm_eval_s3),
+    .adm_eval_s4         (adm_eval_s4),
+    .adm_eval_start      (adm_eval_start),
+    .adm_admit_any       (adm_admit_any),
+    .adm_dec_req         (adm_dec_req),
+    .adm_dec_pend_q      (adm_dec_pend_q),
+    .adm_trip_abort      (adm_trip_abort),
+    .adm_trip_pend_q     (adm_trip_pend_q),
+    .reg_flush           (reg_flush),
+    .adm_flush_pend_q    (adm_flush_pend_q),
+    .own_add_apply       (own_add_apply),
+    .own_owed_pulse      (own_owed_pulse),
+    .own_owed_carry      (own_owed_carry),
+    .own_owing_q         (u_owed.own_owing_q),
+    .own_billed_q        (u_owed.own_billed_q),
+    .own_release_q       (u_owed.own_release_q),
+    .own_dep_valid_q     (u_owed.own_dep_valid_q),
+    .own_rel_valid_q     (u_owed.own_rel_valid_q),
+    .own_mark_new_valid_q(u_owed.own_mark_new_valid_q),
+    .own_mark_valid_q    (u_owed.own_mark_valid_q),
+    .own_cap_q           (u_owed.own_cap_q),
+    .own_used_q          (u_owed.own_used_q),
+    .own_take_valid_q    (u_owed.own_take_valid_q),
+    .own_reach_valid_q   (u_owed.own_reach_valid_q),
+    .thm_bias_dep        (thm_bias_dep)
 );

@@ -8,6 +8,8 @@ module tb_admission;
   localparam int WINDOW_BACK = 12;
   localparam int BIAS_LATE_MAX = 2;
   localparam int FIRST_DECISION_MAX = 32;
+  localparam int COPY_MAX = 8;
+  localparam int COUNT_W = E_W + 5;
   localparam longint unsigned EMAX = 64'hFFFF_FFFF_FFFF;
 
   localparam int ST_NONE = 0;
@@ -50,6 +52,7 @@ module tb_admission;
   logic [STAGE_E_W-1:0] reg_budget;
   logic [COOLDOWN_W-1:0] reg_cooldown;
   logic [DEFER_W-1:0] reg_defer_max;
+  logic reg_dec_commit_req;
   logic reg_flush;
   logic trp_set;
   logic [NUM_DESC-1:0] adm_admit;
@@ -68,53 +71,58 @@ module tb_admission;
   logic [DEFER_W-1:0] adm_log_defers;
   logic [TAG_W-1:0] adm_log_tag;
   logic [SHOT_W-1:0] adm_log_shot;
-  logic adm_idle;
+  logic adm_commit_go;
+
+  // the thermal stand-in keeps M + D + O from rising and bias_w within the owed bias, as a model
+  // without trim does, so the budget bound of the checker may arm
+  bit model_bounded = 1'b0;
 
   mpc_admission dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .est_rec_valid  (est_rec_valid),
-      .est_rec_desc   (est_rec_desc),
-      .est_rec_pulse  (est_rec_pulse),
-      .est_rec_bias   (est_rec_bias),
-      .est_rec_seq    (est_rec_seq),
-      .est_rec_tag    (est_rec_tag),
-      .est_rec_shot   (est_rec_shot),
-      .est_rec_discard(est_rec_discard),
-      .int_cur_seq    (int_cur_seq),
-      .pb_start_valid (pb_start_valid),
-      .pb_start_desc  (pb_start_desc),
-      .pb_end_valid   (pb_end_valid),
-      .pb_end_desc    (pb_end_desc),
-      .pb_free_valid  (pb_free_valid),
-      .pb_free_desc   (pb_free_desc),
-      .thm_model      (thm_model),
-      .thm_pend       (thm_pend),
-      .thm_publish    (thm_publish),
-      .thm_bias_valid (thm_bias_valid),
-      .thm_bias_dep   (thm_bias_dep),
-      .reg_budget     (reg_budget),
-      .reg_cooldown   (reg_cooldown),
-      .reg_defer_max  (reg_defer_max),
-      .reg_flush      (reg_flush),
-      .trp_set        (trp_set),
-      .adm_admit      (adm_admit),
-      .adm_discard    (adm_discard),
-      .adm_abort_valid(adm_abort_valid),
-      .adm_abort_seq  (adm_abort_seq),
-      .adm_dep_valid  (adm_dep_valid),
-      .adm_dep_pulse  (adm_dep_pulse),
-      .adm_admit_evt  (adm_admit_evt),
-      .adm_defer_evt  (adm_defer_evt),
-      .adm_abort_evt  (adm_abort_evt),
-      .adm_log_valid  (adm_log_valid),
-      .adm_log_kind   (adm_log_kind),
-      .adm_log_cause  (adm_log_cause),
-      .adm_log_stages (adm_log_stages),
-      .adm_log_defers (adm_log_defers),
-      .adm_log_tag    (adm_log_tag),
-      .adm_log_shot   (adm_log_shot),
-      .adm_idle       (adm_idle)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .est_rec_valid     (est_rec_valid),
+      .est_rec_desc      (est_rec_desc),
+      .est_rec_pulse     (est_rec_pulse),
+      .est_rec_bias      (est_rec_bias),
+      .est_rec_seq       (est_rec_seq),
+      .est_rec_tag       (est_rec_tag),
+      .est_rec_shot      (est_rec_shot),
+      .est_rec_discard   (est_rec_discard),
+      .int_cur_seq       (int_cur_seq),
+      .pb_start_valid    (pb_start_valid),
+      .pb_start_desc     (pb_start_desc),
+      .pb_end_valid      (pb_end_valid),
+      .pb_end_desc       (pb_end_desc),
+      .pb_free_valid     (pb_free_valid),
+      .pb_free_desc      (pb_free_desc),
+      .thm_model         (thm_model),
+      .thm_pend          (thm_pend),
+      .thm_publish       (thm_publish),
+      .thm_bias_valid    (thm_bias_valid),
+      .thm_bias_dep      (thm_bias_dep),
+      .reg_budget        (reg_budget),
+      .reg_cooldown      (reg_cooldown),
+      .reg_defer_max     (reg_defer_max),
+      .reg_dec_commit_req(reg_dec_commit_req),
+      .reg_flush         (reg_flush),
+      .trp_set           (trp_set),
+      .adm_admit         (adm_admit),
+      .adm_discard       (adm_discard),
+      .adm_abort_valid   (adm_abort_valid),
+      .adm_abort_seq     (adm_abort_seq),
+      .adm_dep_valid     (adm_dep_valid),
+      .adm_dep_pulse     (adm_dep_pulse),
+      .adm_admit_evt     (adm_admit_evt),
+      .adm_defer_evt     (adm_defer_evt),
+      .adm_abort_evt     (adm_abort_evt),
+      .adm_log_valid     (adm_log_valid),
+      .adm_log_kind      (adm_log_kind),
+      .adm_log_cause     (adm_log_cause),
+      .adm_log_stages    (adm_log_stages),
+      .adm_log_defers    (adm_log_defers),
+      .adm_log_tag       (adm_log_tag),
+      .adm_log_shot      (adm_log_shot),
+      .adm_commit_go     (adm_commit_go)
   );
 
   int errors = 0;
@@ -227,6 +235,14 @@ module tb_admission;
   longint unsigned budget[NUM_STAGES];
   int cooldown = 16;
   int defer_max = 4;
+  longint unsigned act_budget[NUM_STAGES];
+  int act_cooldown = 16;
+  int act_defer_max = 4;
+  bit commit_req = 1'b0;
+  bit copy_due = 1'b0;
+  longint unsigned copy_budget[NUM_STAGES];
+  int copy_cooldown;
+  int copy_defer_max;
   bit publish_req = 1'b0;
   longint unsigned publish_m[NUM_STAGES];
   bit bias_req = 1'b0;
@@ -279,12 +295,17 @@ module tb_admission;
       if (rand_thermal) begin
         if (n % 64 == 5) begin
           publish_req = 1'b1;
-          for (int s = 0; s < NUM_STAGES; s++) publish_m[s] = rnd_energy(budget[s] / 2);
+          for (int s = 0; s < NUM_STAGES; s++) begin
+            if (model_bounded) publish_m[s] = rnd_energy(th_m[s] + th_d[s] - th_d[s] / 2);
+            else publish_m[s] = rnd_energy(budget[s] / 2);
+          end
         end
         if (n % 64 == 20) begin
           bias_req = 1'b1;
-          for (int s = 0; s < NUM_STAGES; s++)
-          bias_v[s] = ($urandom_range(0, 3) == 0) ? rnd_energy(2000000) : rnd_energy(100000);
+          for (int s = 0; s < NUM_STAGES; s++) begin
+            if (model_bounded) bias_v[s] = rnd_energy(ob_total(s));
+            else bias_v[s] = ($urandom_range(0, 3) == 0) ? rnd_energy(2000000) : rnd_energy(100000);
+          end
         end
       end
       if (publish_req) begin
@@ -312,15 +333,33 @@ module tb_admission;
         thm_bias_dep[s*E_W+:E_W] <= prev_bias[s][E_W-1:0];
       end
 
-      // random register activity, only while no first decision is open
-      if (rand_regs && adm_idle && $urandom_range(0, 299) == 0) begin
+      // register copy at the end of a cycle with adm_commit_go, seen here in the next one; a
+      // shadow write in the copy cycle reaches the shadow only
+      if (copy_due) begin
+        for (int s = 0; s < NUM_STAGES; s++) act_budget[s] = copy_budget[s];
+        act_cooldown = copy_cooldown;
+        act_defer_max = copy_defer_max;
+        commit_req = 1'b0;
+        copy_due = 1'b0;
+      end
+      if (adm_commit_go) begin
+        for (int s = 0; s < NUM_STAGES; s++) copy_budget[s] = budget[s];
+        copy_cooldown = cooldown;
+        copy_defer_max = defer_max;
+        copy_due = 1'b1;
+      end
+
+      // random register activity
+      if (rand_regs && !copy_due && $urandom_range(0, 299) == 0) begin
         for (int s = 0; s < NUM_STAGES; s++) budget[s] = 64'd1000000 + rnd_energy(3000000);
         if ($urandom_range(0, 3) == 0) defer_max = $urandom_range(0, 4);
         if ($urandom_range(0, 3) == 0) cooldown = $urandom_range(0, 90);
+        commit_req = 1'b1;
       end
-      for (int s = 0; s < NUM_STAGES; s++) reg_budget[s*E_W+:E_W] <= budget[s][E_W-1:0];
-      reg_cooldown  <= cooldown[COOLDOWN_W-1:0];
-      reg_defer_max <= defer_max[DEFER_W-1:0];
+      for (int s = 0; s < NUM_STAGES; s++) reg_budget[s*E_W+:E_W] <= act_budget[s][E_W-1:0];
+      reg_cooldown <= act_cooldown[COOLDOWN_W-1:0];
+      reg_defer_max <= act_defer_max[DEFER_W-1:0];
+      reg_dec_commit_req <= commit_req;
 
       // trips and flushes
       if (rand_events && trip_rate != 0 && trip_hold == 0 && $urandom_range(1, trip_rate) == 1)
@@ -473,6 +512,25 @@ module tb_admission;
   int und_q[$];
   longint unsigned mo[NUM_STAGES];
   longint unsigned bias_late[NUM_STAGES];
+
+  // bias owed by granted layers, in stream order
+  typedef struct {
+    int desc;
+    bit freed;
+    int after;
+    longint unsigned rem[NUM_STAGES];
+  } owed_bias_t;
+  owed_bias_t ob_q[$];
+  int bias_since_free = 0;
+  int commit_start = -1;
+  int last_commit_req = -100;
+  bit prev_commit_req = 1'b0;
+  int count_commit = 0;
+  int max_commit_latency = 0;
+  int count_bound_cycles = 0;
+  int count_cover_checks = 0;
+  int count_retire = 0;
+  int count_take_past_front = 0;
   int bias_late_until = -1;
   int m_run = -1;
   bit dep_pend = 1'b0;
@@ -482,8 +540,6 @@ module tb_admission;
   int last_release = -100;
   bit exp_dep = 1'b0;
   longint unsigned exp_dep_e[NUM_STAGES];
-  bit prev_arrival = 1'b0;
-  bit prev_pending_first = 1'b0;
   int quiet_count = 0;
   int max_first_latency = 0;
   int count_admit = 0;
@@ -607,9 +663,70 @@ module tb_admission;
     end
   endtask
 
+  function automatic longint unsigned ob_total(input int s);
+    longint unsigned total;
+    total = 0;
+    foreach (ob_q[i]) total += ob_q[i].rem[s];
+    return total;
+  endfunction
+
+  // bias granted with an admit joins the back of the queue
+  task automatic grant_owed(input int desc);
+    owed_bias_t entry;
+    m_owing[desc] = 1'b1;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      mo[s] += lay_e[idx(m_id[desc])][s];
+      entry.rem[s] = m_g[desc][s];
+    end
+    entry.desc  = desc;
+    entry.freed = 1'b0;
+    entry.after = 0;
+    ob_q.push_back(entry);
+  endtask
+
+  task automatic free_owed(input int desc);
+    foreach (ob_q[i]) begin
+      if (ob_q[i].desc == desc && !ob_q[i].freed) begin
+        ob_q[i].freed = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  // bias_w is taken from the front, then every layer freed two bias_w ago leaves with its rest
+  task automatic take_owed(input int now);
+    int last;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      longint unsigned want;
+      want = field(thm_bias_dep, s);
+      bias_late[s] = 0;
+      foreach (ob_q[i]) begin
+        longint unsigned part;
+        part = (want < ob_q[i].rem[s]) ? want : ob_q[i].rem[s];
+        if (part != 0 && i > 0 && ob_q[0].rem[s] == 0) count_take_past_front++;
+        ob_q[i].rem[s] -= part;
+        want -= part;
+        bias_late[s] += part;
+      end
+    end
+    last = -1;
+    foreach (ob_q[i]) begin
+      if (ob_q[i].freed) begin
+        ob_q[i].after++;
+        if (ob_q[i].after >= 2) last = i;
+      end
+    end
+    for (int i = 0; i <= last; i++) begin
+      for (int s = 0; s < NUM_STAGES; s++) bias_late[s] += ob_q[0].rem[s];
+      void'(ob_q.pop_front());
+      count_retire++;
+    end
+    bias_late_until = now + BIAS_LATE_MAX;
+  endtask
+
   task automatic release_owed(input int desc, input int now, input bit discarded);
     if (m_owing[desc]) begin
-      for (int s = 0; s < NUM_STAGES; s++) mo[s] -= lay_e[idx(m_id[desc])][s] + m_g[desc][s];
+      for (int s = 0; s < NUM_STAGES; s++) mo[s] -= lay_e[idx(m_id[desc])][s];
       m_owing[desc] = 1'b0;
       if (discarded) begin
         last_release = now;
@@ -619,12 +736,9 @@ module tb_admission;
   endtask
 
   task automatic model_discard(input int desc, input int now);
-    if (m_state[desc] == ST_ADMIT) begin
-      release_owed(desc, now + 1, 1'b1);
-      exp_admit[desc] = 1'b0;
-    end else begin
-      remove_undecided(desc, now + 1);
-    end
+    release_owed(desc, now + 1, 1'b1);
+    if (m_state[desc] == ST_ADMIT) exp_admit[desc] = 1'b0;
+    else remove_undecided(desc, now + 1);
     m_state[desc] = ST_DISC;
     exp_discard[desc] = 1'b1;
     lay_result[idx(m_id[desc])] = ST_DISC;
@@ -634,11 +748,16 @@ module tb_admission;
     return m_state[desc] == ST_WAIT;
   endfunction
 
+  // a decision group copy may hold the evaluation for up to COPY_MAX cycles
+  function automatic int first_limit(input int since);
+    return FIRST_DECISION_MAX + ((last_commit_req >= since - COPY_MAX) ? COPY_MAX : 0);
+  endfunction
+
   task automatic note_first_decision(input int desc, input int v);
     int latency;
     latency = v - m_ready[desc];
     if (latency > max_first_latency) max_first_latency = latency;
-    if (latency > FIRST_DECISION_MAX)
+    if (latency > first_limit(m_ready[desc]))
       fail($sformatf("first decision on desc %0d took %0d cycles", desc, latency));
   endtask
 
@@ -646,7 +765,6 @@ module tb_admission;
     if (running_bench) begin
       bit [NUM_DESC-1:0] new_admit;
       bit [NUM_DESC-1:0] new_discard;
-      bit pending_first;
       int k;
       int hs;
       cyc++;
@@ -667,8 +785,6 @@ module tb_admission;
             fail($sformatf("desc %0d admitted without a passing sample (%b)", h, cand));
           if (first_decision(h)) note_first_decision(h, k);
           m_state[h] = ST_ADMIT;
-          m_owing[h] = 1'b1;
-          for (int s = 0; s < NUM_STAGES; s++) mo[s] += lay_e[idx(m_id[h])][s] + m_g[h][s];
           exp_admit[h] = 1'b1;
           lay_result[idx(m_id[h])] = ST_ADMIT;
           remove_undecided(h, k);
@@ -740,21 +856,25 @@ module tb_admission;
         h_m[hs][s] = field(thm_model, s);
         h_d[hs][s] = field(thm_pend, s);
         h_b[hs][s] = field(reg_budget, s);
-        h_o[hs][s] = mo[s];
+        h_o[hs][s] = mo[s] + ob_total(s);
         h_late[hs][s] = (k <= bias_late_until) ? bias_late[s] : 0;
       end
       h_pub[hs]  = thm_publish;
       h_cool[hs] = int'(reg_cooldown);
       h_dmax[hs] = int'(reg_defer_max);
 
-      // owed energy against the model, except just after a release
-      if (k - last_release > 16) begin
-        for (int s = 0; s < NUM_STAGES; s++) begin
-          if (longint'(dut.adm_owed[s*E_W+:E_W]) != mo[s] &&
-              !(k <= bias_late_until && longint'(dut.adm_owed[s*E_W+:E_W]) == mo[s] + bias_late[s]))
-            fail($sformatf(
-                 "owed energy stage %0d is %0d, model %0d", s, dut.adm_owed[s*E_W+:E_W], mo[s]));
-        end
+      // owed energy against the model, the pulse part except just after a release
+      for (int s = 0; s < NUM_STAGES; s++) begin
+        longint unsigned owed_bias;
+        owed_bias = bias_owed(s);
+        if (k - last_release > 16 && owed_pulse(s) != mo[s])
+          fail($sformatf("owed pulse energy stage %0d is %0d, model %0d", s, owed_pulse(s), mo[s]));
+        if (owed_bias != ob_total(
+                s
+            ) && !(k <= bias_late_until && owed_bias == ob_total(
+                s
+            ) + bias_late[s]))
+          fail($sformatf("owed bias stage %0d is %0d, model %0d", s, owed_bias, ob_total(s)));
       end
 
       // decision bits
@@ -822,27 +942,38 @@ module tb_admission;
           a_valid[i] = 1'b0;
         end
       end
-      if ((trp_set || reg_flush) && dut.adm_term_valid_q && dut.adm_term_kind_q == 2'd0)
-        race_admit++;
+      if ((trp_set || reg_flush) && dut.own_add_apply) race_admit++;
       if ((trp_set || reg_flush) && est_rec_valid) race_arrival++;
       if (thm_bias_valid && pb_end_valid) race_bias_end++;
       if (thm_bias_valid && pb_start_valid) race_bias_start++;
       if (adm_abort_valid && $past(adm_abort_valid)) count_abort_pair++;
-      if (est_rec_valid && dut.adm_release_q[est_rec_desc]) count_reuse++;
-      if (est_rec_valid && est_rec_discard && dut.adm_release_q[est_rec_desc])
+      if (est_rec_valid && dut.u_owed.own_release_q[est_rec_desc]) count_reuse++;
+      if (est_rec_valid && est_rec_discard && dut.u_owed.own_release_q[est_rec_desc])
         count_reuse_discarded++;
       if (adm_admit_evt) count_admit_evt++;
       if (adm_defer_evt) count_defer_evt++;
       if (adm_abort_evt) count_abort_evt++;
       if (adm_abort_evt != adm_abort_valid) fail("abort event and abort pulse differ");
 
-      // idle
-      if (adm_idle != (!prev_arrival && !prev_pending_first))
-        fail($sformatf("idle %0b, model %0b", adm_idle, !prev_arrival && !prev_pending_first));
-      pending_first = 1'b0;
-      foreach (und_q[i]) if (m_state[und_q[i]] == ST_WAIT) pending_first = 1'b1;
-      prev_pending_first = pending_first;
-      prev_arrival = est_rec_valid;
+      // decision group copy
+      if (reg_dec_commit_req) begin
+        last_commit_req = k;
+        if (!prev_commit_req) commit_start = k;
+      end
+      if (adm_commit_go) begin
+        if (!reg_dec_commit_req) fail("decision copy without a request");
+        if (dut.adm_eval_s1 || dut.adm_eval_s2 || dut.adm_eval_s3 || dut.adm_eval_s4 ||
+            dut.adm_eval_start)
+          fail("decision copy during an evaluation");
+        if (k - commit_start > max_commit_latency) max_commit_latency = k - commit_start;
+        if (k - commit_start > COPY_MAX)
+          fail($sformatf("decision copy %0d cycles after the request", k - commit_start));
+        count_commit++;
+      end
+      if (reg_dec_commit_req && dut.adm_eval_start) fail("evaluation started while a copy waits");
+      prev_commit_req = reg_dec_commit_req;
+      if (dut.u_sva.bound_q) count_bound_cycles++;
+      if (dut.u_owed.own_take_valid_q && !dut.u_sva.draining_q) count_cover_checks++;
 
       // stalled head
       if (und_q.size() > 0) begin
@@ -851,18 +982,18 @@ module tb_admission;
         h   = und_q[0];
         due = -1;
         if (m_state[h] == ST_WAIT) begin
-          due = m_ready[h] + FIRST_DECISION_MAX;
+          due = m_ready[h] + first_limit(m_ready[h]);
         end else begin
           for (int p = m_defer_cycle[h]; p < k && p > k - HIST && due < 0; p++) begin
             if (h_pub[p%HIST]) begin
               due = p;
               if (due < m_defer_cycle[h] + m_cool[h]) due = m_defer_cycle[h] + m_cool[h];
-              due += FIRST_DECISION_MAX;
+              due += first_limit(due);
             end
           end
         end
         if (due >= 0 && k > due) begin
-          fail($sformatf("no decision on desc %0d since cycle %0d", h, due - FIRST_DECISION_MAX));
+          fail($sformatf("no decision on desc %0d due in cycle %0d", h, due));
           m_ready[h] = k;
           m_defer_cycle[h] = k;
         end
@@ -876,22 +1007,21 @@ module tb_admission;
       begin
         int run_now;
         run_now = pb_start_valid ? int'(pb_start_desc) : m_run;
+
+        // owed bias: grants, then frees, then the bias_w of this cycle
+        if (dut.own_add_apply) grant_owed(int'(dut.own_add_desc));
+        if (pb_free_valid) begin
+          free_owed(int'(pb_free_desc));
+          bias_since_free = 0;
+        end
+        if (thm_bias_valid) begin
+          take_owed(k);
+          bias_since_free++;
+        end
         if (pb_start_valid) begin
           if (!exp_admit[pb_start_desc])
             fail($sformatf("start of desc %0d that is not admitted", pb_start_desc));
           m_started[pb_start_desc] = 1'b1;
-        end
-        // the unit may show the subtraction up to BIAS_LATE_MAX cycles after bias_w is in D
-        if (thm_bias_valid && run_now >= 0) begin
-          for (int s = 0; s < NUM_STAGES; s++) begin
-            longint unsigned sub;
-            sub = field(thm_bias_dep, s);
-            if (sub > m_g[run_now][s]) sub = m_g[run_now][s];
-            m_g[run_now][s] -= sub;
-            mo[s] -= sub;
-            bias_late[s] = sub;
-          end
-          bias_late_until = k + BIAS_LATE_MAX;
         end
         if (pb_end_valid) begin
           exp_dep = 1'b1;
@@ -989,6 +1119,32 @@ module tb_admission;
     wait_cycles(2);
   endtask
 
+  task automatic commit_regs();
+    int guard;
+    commit_req = 1'b1;
+    guard = 0;
+    while (commit_req && guard < 100) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (commit_req) fail("decision copy never made");
+    wait_cycles(1);
+  endtask
+
+  // the owed pulse energy is held as two halves with the carry between them
+  function automatic longint unsigned owed_pulse(input int s);
+    logic [E_W+3:0] owed;
+    owed = dut.own_owed_pulse[s*(E_W+4)+:E_W+4] +
+        ((E_W + 4)'(dut.own_owed_carry[s*2+:2]) << ((E_W + 4) / 2));
+    return longint'(owed);
+  endfunction
+
+  function automatic longint unsigned bias_owed(input int s);
+    logic [COUNT_W-1:0] owed;
+    owed = dut.u_owed.own_cap_q[s*COUNT_W+:COUNT_W] - dut.u_owed.own_used_q[s*COUNT_W+:COUNT_W];
+    return longint'(owed);
+  endfunction
+
   task automatic set_pend(input longint unsigned v);
     for (int s = 0; s < NUM_STAGES; s++) th_d[s] = v;
   endtask
@@ -996,7 +1152,7 @@ module tb_admission;
   task automatic bias_event(input longint unsigned v);
     for (int s = 0; s < NUM_STAGES; s++) bias_v[s] = v;
     bias_req = 1'b1;
-    wait_cycles(2);
+    wait_cycles(4);
   endtask
 
   task automatic trip_now();
@@ -1009,7 +1165,8 @@ module tb_admission;
     wait_cycles(2);
   endtask
 
-  // wait until every layer made so far has been freed, then check the owed energy
+  // wait until every layer made so far has been freed and two bias_w have been taken since, then
+  // check that nothing is owed
   task automatic drain(input string where);
     int guard;
     guard = 0;
@@ -1019,12 +1176,23 @@ module tb_admission;
     end
     if (guard >= 20000) $fatal(1, "watchdog: %s did not drain", where);
     wait_cycles(24);
-    for (int s = 0; s < NUM_STAGES; s++) begin
-      if (mo[s] != 0) fail($sformatf("%s: model owed energy stage %0d not zero", where, s));
-      if (dut.adm_owed[s*E_W+:E_W] != 0)
-        fail($sformatf("%s: owed energy stage %0d not zero", where, s));
+    if (rand_thermal) begin
+      while (bias_since_free < 2 && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+    end else begin
+      while (bias_since_free < 2) bias_event(0);
     end
-    if (!adm_idle) fail($sformatf("%s: not idle after drain", where));
+    wait_cycles(4);
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      if (mo[s] != 0) fail($sformatf("%s: model owed pulse energy stage %0d not zero", where, s));
+      if (ob_total(s) != 0) fail($sformatf("%s: model owed bias stage %0d not zero", where, s));
+      if (owed_pulse(s) != 0) fail($sformatf("%s: owed pulse energy stage %0d not zero", where, s));
+      if (bias_owed(s) != 0) fail($sformatf("%s: owed bias stage %0d not zero", where, s));
+    end
+    if (ob_q.size() != 0)
+      fail($sformatf("%s: %0d layers still in the bias queue", where, ob_q.size()));
   endtask
 
   task automatic expect_result(input int id, input int result, input int defers, input string what);
@@ -1067,6 +1235,7 @@ module tb_admission;
     set_budget(1000);
     cooldown  = 4;
     defer_max = 4;
+    commit_regs();
     publish(100);
     set_pend(50);
     wait_cycles(4);
@@ -1101,6 +1270,7 @@ module tb_admission;
     set_budget(1000);
     cooldown  = 60;
     defer_max = 8;
+    commit_regs();
     publish(900);
     first = alloc_tail;
     push_flat(100, 50, 4, 1'b1);
@@ -1117,6 +1287,7 @@ module tb_admission;
 
     // cooldown over but no publish yet
     cooldown = 5;
+    commit_regs();
     publish(950);
     first = alloc_tail;
     push_flat(100, 50, 4, 1'b1);
@@ -1134,6 +1305,7 @@ module tb_admission;
     set_budget(1000);
     cooldown  = 3;
     defer_max = limit;
+    commit_regs();
     publish(990);
     first = alloc_tail;
     push_flat(100, 0, 4, 1'b1);
@@ -1158,6 +1330,7 @@ module tb_admission;
     set_budget(1000);
     cooldown  = 10;
     defer_max = 8;
+    commit_regs();
     publish(800);
     first = alloc_tail;
     push_flat(300, 0, 5, 1'b1);
@@ -1176,6 +1349,7 @@ module tb_admission;
     set_budget(100000);
     cooldown  = 4;
     defer_max = 4;
+    commit_regs();
     publish(0);
     first = alloc_tail;
     push_flat(100, 40, 60, 1'b1);
@@ -1197,6 +1371,7 @@ module tb_admission;
     set_budget(100000);
     cooldown  = 4;
     defer_max = 4;
+    commit_regs();
     publish(0);
     first = alloc_tail;
     push_flat(100, 40, 60, 1'b1);
@@ -1219,6 +1394,7 @@ module tb_admission;
   task automatic case_bias_to_zero();
     int first;
     set_budget(100000);
+    commit_regs();
     publish(0);
     first = alloc_tail;
     push_flat(100, 100, 80, 1'b1);
@@ -1234,6 +1410,7 @@ module tb_admission;
     set_budget(EMAX);
     cooldown  = 2;
     defer_max = 1;
+    commit_regs();
     publish(EMAX);
     set_pend(EMAX);
     first = alloc_tail;
@@ -1254,6 +1431,7 @@ module tb_admission;
       set_budget(100000);
       cooldown  = 2;
       defer_max = 2;
+      commit_regs();
       publish(0);
       rec_latency_min = 3;
       rec_latency_max = 3;
@@ -1275,6 +1453,7 @@ module tb_admission;
     longint unsigned e[NUM_STAGES];
     longint unsigned g[NUM_STAGES];
     set_budget(100000);
+    commit_regs();
     publish(0);
     e = '{1, 1, 1, 1};
     g = '{1, 1, 1, 1};
@@ -1296,6 +1475,7 @@ module tb_admission;
     set_budget(1000);
     cooldown  = 2;
     defer_max = 0;
+    commit_regs();
     publish(900);
     rec_latency_min = 4;
     rec_latency_max = 4;
@@ -1315,6 +1495,7 @@ module tb_admission;
   task automatic case_double_abort();
     int first;
     set_budget(100000);
+    commit_regs();
     publish(0);
     first = alloc_tail;
     push_flat(100, 40, 50, 1'b1);
@@ -1337,6 +1518,7 @@ module tb_admission;
     set_budget(100000);
     cooldown  = 2;
     defer_max = 2;
+    commit_regs();
     publish(0);
     free_delay_max   = 0;
     start_delay_max  = 0;
@@ -1379,6 +1561,135 @@ module tb_admission;
     early_retire_pct = 50;
   endtask
 
+  task automatic expect_bias_owed(input longint unsigned v, input string what);
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      if (bias_owed(s) != v)
+        fail($sformatf("%s: owed bias stage %0d is %0d, wanted %0d", what, s, bias_owed(s), v));
+    end
+  endtask
+
+  task automatic wait_freed(input int id, input int guard_cycles);
+    int guard;
+    guard = 0;
+    while (alloc_head <= id && guard < guard_cycles) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (alloc_head <= id) fail($sformatf("layer %0d never freed", id));
+    wait_cycles(2);
+  endtask
+
+  // a bias_w is taken from the oldest granted layer first, also from a layer that has ended
+  task automatic case_bias_front();
+    int first;
+    set_budget(100000);
+    cooldown = 4;
+    defer_max = 4;
+    start_delay_max = 0;
+    free_delay_max = 0;
+    commit_regs();
+    publish(0);
+    first = alloc_tail;
+    push_flat(10, 100, 20, 1'b1);
+    push_flat(10, 100, 20, 1'b0);
+    wait_running(first + 1, 200);
+    wait_cycles(2);
+    if (alloc_head <= first) fail("bias front: first layer not freed while the second runs");
+    expect_bias_owed(200, "bias front: both layers owe their bias");
+    bias_event(30);
+    wait_cycles(2);
+    expect_bias_owed(170, "bias front: first bias_w from the ended layer");
+    bias_event(100);
+    wait_cycles(2);
+    expect_bias_owed(70, "bias front: second bias_w across the layer change");
+    drain("bias front");
+    start_delay_max = 2;
+    free_delay_max  = 2;
+  endtask
+
+  // what a freed layer still owes leaves with the second bias_w after its free
+  task automatic case_bias_retire();
+    int first;
+    set_budget(100000);
+    cooldown  = 4;
+    defer_max = 4;
+    commit_regs();
+    publish(0);
+    first = alloc_tail;
+    push_flat(10, 500, 6, 1'b1);
+    wait_freed(first, 200);
+    expect_bias_owed(500, "bias retire: freed layer still owes its bias");
+    bias_event(100);
+    wait_cycles(2);
+    expect_bias_owed(400, "bias retire: first bias_w after the free");
+    bias_event(50);
+    wait_cycles(2);
+    expect_bias_owed(0, "bias retire: second bias_w after the free");
+    drain("bias retire");
+  endtask
+
+  // a flushed layer behind a running one returns its pulse energy at once but keeps its bias
+  // until it has reached the head, been freed and two bias_w have been taken
+  task automatic case_discard_held();
+    int first;
+    set_budget(100000);
+    cooldown = 4;
+    defer_max = 4;
+    free_delay_max = 0;
+    commit_regs();
+    publish(0);
+    first = alloc_tail;
+    push_flat(10, 100, 80, 1'b1);
+    push_flat(20, 300, 5, 1'b0);
+    wait_running(first, 200);
+    wait_result(first + 1, 100);
+    expect_result(first + 1, ST_ADMIT, 0, "discard held");
+    flush_now();
+    wait_cycles(12);
+    expect_result(first + 1, ST_DISC, 0, "discard held");
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      if (owed_pulse(s) != 10)
+        fail($sformatf(
+             "discard held: owed pulse energy stage %0d is %0d, wanted 10", s, owed_pulse(s)));
+    end
+    expect_bias_owed(400, "discard held: flushed layer keeps its bias");
+    bias_event(50);
+    wait_cycles(2);
+    expect_bias_owed(350, "discard held: bias_w from the running layer");
+    wait_freed(first + 1, 200);
+    expect_bias_owed(350, "discard held: both freed");
+    bias_event(0);
+    wait_cycles(2);
+    expect_bias_owed(350, "discard held: first bias_w after the frees");
+    bias_event(0);
+    wait_cycles(2);
+    expect_bias_owed(0, "discard held: second bias_w after the frees");
+    drain("discard held");
+    free_delay_max = 2;
+  endtask
+
+  // a budget raised through the decision group copy reaches the next evaluation of a deferred
+  // layer
+  task automatic case_commit_raise();
+    int first;
+    set_budget(1000);
+    cooldown  = 20;
+    defer_max = 4;
+    commit_regs();
+    publish(0);
+    first = alloc_tail;
+    push_flat(900, 600, 4, 1'b1);
+    wait_cycles(40);
+    expect_result(first, ST_NONE, 1, "commit raise: deferred");
+    for (int s = 0; s < NUM_STAGES; s++) budget[s] = 2000;
+    commit_regs();
+    if (field(reg_budget, 0) != 2000) fail("commit raise: budget not copied");
+    publish(0);
+    wait_result(first, 100);
+    expect_result(first, ST_ADMIT, 1, "commit raise: admitted on the next evaluation");
+    drain("commit raise");
+  endtask
+
   task automatic directed();
     case_exact_budget();
     case_cooldown();
@@ -1398,17 +1709,25 @@ module tb_admission;
     case_reuse(1'b1, 1'b1);
     case_reuse(1'b0, 1'b0);
     case_reuse(1'b0, 1'b1);
+    case_bias_front();
+    case_bias_retire();
+    case_discard_held();
+    case_commit_raise();
   endtask
 
   // random sequences
-  task automatic random_run(input int layers, input bit stress);
+  // with a bounded thermal stand-in the registers stay put and the traffic pauses now and then, so
+  // the budget bound of the checker re-arms after trips
+  task automatic random_run(input int layers, input bit stress, input bit bounded);
     longint unsigned e[NUM_STAGES];
     longint unsigned g[NUM_STAGES];
     for (int s = 0; s < NUM_STAGES; s++) budget[s] = 64'd2000000 + rnd_energy(3000000);
     defer_max = $urandom_range(0, 4);
-    cooldown = $urandom_range(0, 90);
+    cooldown  = $urandom_range(0, 90);
+    commit_regs();
+    model_bounded = bounded;
     rand_thermal = 1'b1;
-    rand_regs = 1'b1;
+    rand_regs = !bounded;
     rand_events = 1'b1;
     trip_rate = stress ? 90 : 500;
     flush_rate = stress ? 150 : 900;
@@ -1430,12 +1749,22 @@ module tb_admission;
                  ) : $urandom_range(4, 48), $urandom_range(0, 2) == 0, $urandom_range(0, 19) == 0,
                  $urandom_range(0, 8));
       while (gen_len.size() > 4) @(posedge clk);
+      if (bounded && i % 30 == 29) begin
+        while (gen_len.size() > 0 || alloc_head < alloc_tail || rec_ptr < alloc_tail)
+        @(posedge clk);
+        while (bias_since_free < 2) @(posedge clk);
+        wait_cycles($urandom_range(0, 60));
+      end
     end
     rand_events = 1'b0;
     rand_regs   = 1'b0;
     for (int s = 0; s < NUM_STAGES; s++) budget[s] = EMAX;
+    commit_regs();
     drain("random");
-    rand_thermal = 1'b0;
+    rand_thermal  = 1'b0;
+    model_bounded = 1'b0;
+    if (bounded && count_bound_cycles == 0) fail("the budget bound never armed");
+    if (bounded && count_cover_checks == 0) fail("no bias_w was checked against the owed bias");
   endtask
 
   initial begin
@@ -1448,6 +1777,7 @@ module tb_admission;
       th_m[s] = 0;
       th_d[s] = 0;
       budget[s] = EMAX;
+      act_budget[s] = EMAX;
       mo[s] = 0;
       prev_bias[s] = 0;
       bias_late[s] = 0;
@@ -1487,6 +1817,7 @@ module tb_admission;
     reg_budget = '1;
     reg_cooldown = 16'd256;
     reg_defer_max = 8'd4;
+    reg_dec_commit_req = 1'b0;
     reg_flush = 1'b0;
     trp_set = 1'b0;
     repeat (4) @(posedge clk);
@@ -1496,8 +1827,10 @@ module tb_admission;
     wait_cycles(4);
 
     if (test_name == "directed") directed();
-    else if (test_name == "random") random_run(layers, 1'b0);
-    else if (test_name == "stress") random_run(layers, 1'b1);
+    else if (test_name == "random") random_run(layers, 1'b0, 1'b0);
+    else if (test_name == "stress") random_run(layers, 1'b1, 1'b0);
+    else if (test_name == "bounded") random_run(layers, 1'b0, 1'b1);
+    else if (test_name == "bounded_stress") random_run(layers, 1'b1, 1'b1);
     else $fatal(1, "unknown test %s", test_name);
 
     if (count_admit_evt != count_admit)
@@ -1510,6 +1843,10 @@ module tb_admission;
         "layers %0d admitted %0d deferrals %0d aborts %0d discarded on arrival %0d released %0d",
         alloc_tail, count_admit, count_defer, count_abort, count_arrival_discard, count_release);
     $display("longest first decision %0d cycles", max_first_latency);
+    $display(
+        "decision copies %0d, longest %0d cycles; bound armed %0d cycles, bias_w checked %0d; retired %0d, bias taken past the front %0d",
+        count_commit, max_commit_latency, count_bound_cycles, count_cover_checks, count_retire,
+        count_take_past_front);
     $display(
         "races: admit %0d arrival %0d bias at end %0d bias at start %0d, records after free %0d, aborts back to back %0d, reused while owed %0d (%0d discarded)",
         race_admit, race_arrival, race_bias_end, race_bias_start, count_skip, count_abort_pair,
