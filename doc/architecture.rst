@@ -10,7 +10,8 @@ that cross back are the started, ended and freed pulses of playback.
 
 .. code-block:: text
 
-   APB ─► mpc_regs ─► active parameters, status, counters, irq
+   APB ─► mpc_regs ─► status, counters, irq
+                       ├─ mpc_shadow ─► active parameters
                        └─ mpc_log (128 x 128 bits in two 128 x 64 RAMs)
    AXIS ─► mpc_intake ─┬─► mpc_layer_queue (512 events in 4 banks)
                        ├─► mpc_estimator ─► layer records ─► mpc_admission ─► admit/discard bits
@@ -33,14 +34,18 @@ Units
      - instances and wiring only
    * - ``mpc_regs``
      - ``reg_``
-     - APB4 slave, shadow and active registers, commit, counters, interrupt, TIME
+     - APB4 slave, address decode, read-back, STATUS, counters, interrupt, TIME
+   * - ``mpc_shadow``
+     - ``reg_``
+     - shadow and active copies of the shadowed registers, commit requests and the two group
+       copies (instantiated in ``mpc_regs``)
    * - ``mpc_log``
      - ``log_``
      - merges log events, timestamps them, stores them, read-out
    * - ``mpc_intake``
      - ``int_``
      - parses beats, checks format, allocates descriptors, writes the queue, feeds the estimator,
-       closes layers, drops aborted shots, holds for a commit
+       closes layers, drops aborted shots, holds beats for the estimate copy of a commit
    * - ``mpc_layer_queue``
      - ``que_``
      - four banks of 128 x 64 (1R1W), event n in bank n mod 4 at address (n / 4) mod 128
@@ -52,7 +57,11 @@ Units
      - window deposits, filters every 64 cycles, second section, trim, pending deposits
    * - ``mpc_admission``
      - ``adm_``
-     - records, owed energy, projection, admit, defer, abort, layer-end deposits
+     - records, projection, admit, defer, abort, log entries, decision group copy
+   * - ``mpc_owed``
+     - ``own_``
+     - owed pulse energy OE and owed bias OB per stage, layer-end deposits (instantiated in
+       ``mpc_admission``)
    * - ``mpc_playback``
      - ``pb_``
      - layer start, prefetch, four issue lanes, back-to-back layers, underrun count
@@ -112,17 +121,21 @@ reset.
      - internal sequence number of the intake's current shot. It advances at the first layer
        header of each shot, so shots without layers take no number and at most nine numbers are
        live. An abort matches the intake's shot only once that shot has a layer.
+   * - ``reg_est_commit_req``, ``reg_dec_commit_req``
+     - a commit was requested and the copy of its estimate group (decision group) is still to
+       be made. Both rise in the cycle after the CTRL write and each falls after its own copy.
    * - ``int_commit_go``
-     - the shadow registers are copied to the active copies in this cycle. The intake raises it
-       only outside a layer with ``est_idle`` and ``adm_idle`` high, and accepts no beat in that
-       cycle.
+     - the estimate group is copied at the end of this cycle. The intake raises it for one
+       cycle outside a layer, with its own pipeline empty and ``est_idle`` high, and accepts no
+       beat in that cycle.
+   * - ``adm_commit_go``
+     - the decision group is copied at the end of this cycle. Admission raises it for one cycle
+       while ``reg_dec_commit_req`` is high and no evaluation is under way.
    * - ``est_rec_*``
      - a complete layer record, in stream order: pulse energy and bias estimate per stage and the
        close token's fields
    * - ``est_idle``
      - no token is in the estimator and none is at its input
-   * - ``adm_idle``
-     - every record received has had its first decision or was discarded
    * - ``adm_admit[d]``, ``adm_discard[d]``
      - decision bits, set by admission and cleared when ``pb_free`` frees d. Never both high. A
        discard clears a set admit bit in the same cycle.
@@ -137,8 +150,7 @@ reset.
        M.
    * - ``thm_bias_valid``, ``thm_bias_dep``
      - bias_w of a closed window. In that cycle it is still owed. From the next cycle on it is in
-       D, and admission subtracts it from the running layer's owed bias three cycles after it
-       arrives, the latest the specification allows.
+       D, and it leaves OB two cycles after that, the latest the specification allows.
    * - ``pb_start_valid``, ``pb_start_desc``
      - cycle T of the layer, the cycle in which its offset-0 pulses leave the lanes
    * - ``pb_end_valid``, ``pb_end_desc``, ``pb_end_stopped``
@@ -182,47 +194,166 @@ three stages, followed by the shift with guard and sticky bits, the rounding inc
 halves with saturation, and the 48-bit saturating accumulate. No pipeline stage holds more than
 one 16 x 16 multiply. Close tokens travel down the same
 pipeline, so a layer's record leaves after its last pulse. The bias estimate is formed from the
-close token in a short side pipeline of its own.
+close token in a short side pipeline of its own. The window count floor(B / 64) + 2 is formed
+from B in parallel with the product and is added together with the rounding increment in the
+last stage. It is forced to zero for a layer without pulses, so such a layer's estimate is 0.
+
+Registers and commit
+~~~~~~~~~~~~~~~~~~~~
+
+``mpc_regs`` decodes each APB access and passes shadow writes to ``mpc_shadow`` as per-register
+write strobes with the byte-masked data. A write of 1 to CTRL.COMMIT while no commit is pending
+sets both group requests. COMMIT_PENDING is the OR of the two, and COMMIT_DONE is set at the
+clock edge of the later copy, which also clears the last request. The active copies are held
+only in ``mpc_shadow`` and feed the other units directly.
+
+While ``reg_est_commit_req`` is high, the intake stops taking beats outside a layer. Beats of an
+open layer still pass up to its ``tlast``. Once the beats already taken have left the intake
+pipeline and the estimator has drained, the intake raises ``int_commit_go``. It is high 17
+cycles after the cycle in which the layer's last beat was accepted, or two cycles after the CTRL
+write when nothing is in flight. The hold does not wait for admission, so a deferred layer does
+not hold up the stream.
 
 Thermal model
 ~~~~~~~~~~~~~
 
 Deposits are added to the open window's sum as they come. At the window boundary the per-class
-awake counts are latched and the window's sums become the window in process. One
-time-multiplexed datapath with a small number of 16 x 16 multipliers then forms bias_w, updates
-the first section of all four stages, the second section of stages 2 and 3 and the trim, and
-publishes all results together well inside the next window. Parameters are latched at the window
-boundary, so a commit in the middle of the pass cannot mix old and new values. Each stage has its
-own multiplier, which forms each 16 x 16 product as two 16 x 8 partial products summed in the
-accumulate stage. ``thm_bias_valid`` is high in window cycle 7 of the next
-window (bias_w is in D from cycle 8), and ``thm_publish`` is high in window cycle 29.
+awake counts are latched, and in window cycle 0 the closed window's sum becomes the window in
+process. One time-multiplexed datapath with a small number of 16 x 16 multipliers then forms
+bias_w, updates the first section of all four stages, the second section of stages 2 and 3 and
+the trim, and publishes all results together well inside the next window. Parameters are latched
+at the window boundary, so a commit in the middle of the pass cannot mix old and new values. Each
+stage has its own multiplier, which forms each 16 x 16 product as four 8 x 8 partial products.
+The accumulator holds its low 16-bit digit, its upper bits and the carry between the two in
+separate registers. Every wide sum and difference of the update is formed in two halves on
+consecutive steps with a registered carry, and only the deposit sums of the open window and of D
+take one cycle. ``thm_bias_valid`` is high in window cycle 7 of the next window (bias_w is in D
+from cycle 8), and ``thm_publish`` is high in window cycle 29.
 
 Admission
 ~~~~~~~~~
 
 Records enter a per-descriptor table. The evaluation pipeline samples M, D and O in one cycle,
-adds the layer's energies and compares each stage against its budget over a few cycles. O is
-kept as a running sum per stage that changes only at admit, deposit, bias subtraction and
-discard. After an admit the next evaluation waits until O includes it.
+adds the layer's energies and compares each stage against its budget over a few cycles. The
+eight terms of a stage (M, D, OE, the two bias counters of OB, E, G and the budget) are reduced
+in a carry-save tree to a sum and a carry word, and the sign is resolved in two halves on the
+next two cycles. After an admit the next evaluation waits until O includes it, and no
+evaluation starts while a release of discarded energy is under way.
+
+While ``reg_dec_commit_req`` is high, no evaluation starts. ``adm_commit_go`` is raised in the
+first cycle after the evaluation in flight has left stage four, so the decision group is copied
+at most five cycles after the request. Each evaluation therefore uses the budgets, COOLDOWN and
+DEFER_MAX of one side of the copy.
+
+Owed energy
+~~~~~~~~~~~
+
+``mpc_owed`` keeps the two parts of O per stage. OE is a register that changes by two terms per
+cycle, both captured from the record table one cycle ahead: the pulse energy of an admit, and
+the sum of a layer-end deposit and a release. The deposit also drives ``adm_dep_valid`` and
+``adm_dep_pulse``. Releases of discarded layers are queued per descriptor and taken one per
+cycle, lowest descriptor first, except that a record arriving on a descriptor with a queued
+release takes that release in its own cycle. The update is a carry-save step followed by a
+carry-select adder of two halves.
+
+OB needs no subtraction per descriptor. Each stage keeps two counters of E_W + 5 bits: CAP, the
+sum of the bias estimates of every layer granted so far, and USED, the bias taken or released
+so far. OB is CAP - USED and enters the projection as CAP + ~USED, with the missing one in the
+free low bit of the carry word. An admit adds G to CAP and stores the new CAP as the end mark of
+the descriptor. A free of a granted descriptor makes its end mark the newest retire mark, and
+each bias_w captures the newest mark for the next one.
+
+A bias_w sets USED to min(max(USED + bias_w, mark), CAP), where mark is the retire mark
+captured at the previous bias_w and CAP is taken in the cycle after ``thm_bias_valid``, so a
+layer granted later keeps its whole estimate. The result takes three cycles, with every
+comparison split into halves and the carry registered, and USED changes at the end of the
+second cycle after ``thm_bias_valid``. A layer's remainder therefore leaves OB with the second
+bias_w after its free, and a free up to the cycle of ``thm_bias_valid`` counts before that
+bias_w. The pipeline needs bias_w at least three cycles apart, which the window of 64 cycles
+gives. The counters never drift more than ten grants apart, so every minimum and maximum is
+taken from the sign of a difference. A freed descriptor can be reused at once, because only its
+end mark is kept.
 
 Playback
 ~~~~~~~~
 
 Playback reads four consecutive entries per cycle from the four banks into a prefetch window,
 and issues, in each cycle of the layer, every entry of the running layer at the head of the
-window whose offset equals the layer time. The path from the window to the lanes has a fixed latency, so T is
-defined at the lanes. The next layer's first entries are fetched while the current layer runs,
-so back-to-back layers need no idle cycle.
+window whose offset equals the layer time. The path from the window to the lanes has a fixed
+latency, so T is defined at the lanes. The next layer's first entries are fetched while the
+current layer runs, so back-to-back layers need no idle cycle.
+
+A start decision passes three pipeline stages before T. A trip, a flush or a discard of a layer
+in one of these stages cancels that layer and every layer decided after it. The cancel
+conditions come late in the cycle, from registers of the trip unit, the register block and
+admission, so what they choose among is held in registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - register
+     - holds
+   * - ``pb_cancel_s1`` to ``pb_cancel_s3``
+     - the descriptors that a cancel in that stage takes back, formed from the next free and
+       decision pointers
+   * - ``pb_from_free_q``
+     - the descriptors at or above the free index, which give the age order for the fetch and
+       rewind picks
+   * - ``pb_fch_last_idx_q``, ``pb_fch_last_left_q``, ``pb_fch_last_count_q``
+     - the index of the running fetch's last read, the pulses left before it and its size
+   * - ``pb_win_resv_base_q``, ``pb_win_resv_step_q``
+     - the window reservation before the last read and the size of that read
+
+The fetcher and the window add the size of the last read at the start of the next cycle, so no
+adder follows the fetch pick. Whether a read comes within four entries of the closed end is
+decided by comparing the row of its index with the row of the closed end and the row below it,
+without a subtraction.
 
 Wake scheduler
 ~~~~~~~~~~~~~~
 
-The wake unit keeps each descriptor's used mask, length and planning state. It walks the
-admitted layers in order and computes each one's nominal start from the running layer's start and
-the lengths ahead, one descriptor per cycle, so the values can be up to eight cycles stale. The
-planning slack of eight cycles covers that. Channels whose layer's wake window has opened are
-requested. One request is granted per cycle when the limiter allows it. The limiter counts the
-rising edges of ``gen_power_en`` in a 32-cycle sliding window and starts full out of reset.
+The wake unit keeps each descriptor's used mask, length, LEAD, readiness count and planning
+state. A walker visits the layers in stream order, one descriptor per cycle, and holds the
+expected end of the layers it has passed as a number of cycles from now, which falls by one in
+every cycle. What it does with the layer it visits depends on that layer's state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - layer at the walker
+     - action
+   * - not closed, undecided, or passed before
+     - wait
+   * - discarded
+     - pass, the expected end is unchanged
+   * - started
+     - pass, the expected end becomes the running layer's remaining cycles
+   * - admitted, wakes not begun
+     - begin its wakes once the expected end is within its window, then wait
+   * - wakes begun, a channel still asleep
+     - wait
+   * - wakes begun, every channel awake
+     - pass, the expected end becomes the later of itself and the layer's ready start, plus the
+       layer's length
+
+The ready start is the layer's remaining readiness count plus five cycles (four from readiness
+to T in playback, one for the registered view), so it is never earlier than the real start. Since
+the walker waits at a layer until all its wakes are granted, one layer is woken at a time.
+
+The window of a layer is LEAD + 32 x ceil(n/4) + 32 + 8, with n its asleep channels. The count
+is registered and the window formed a cycle later, so a layer's wakes begin only after the walker
+has held on it for two cycles with no wake granted since the count was taken. With no layer
+running and none passed, the expected end is zero and a layer's wakes begin at its admission.
+
+The walker restarts at playback's head while a trip is active and when a passed layer is
+discarded, with the running layer's remaining cycles (or zero) as the expected end. A restart
+marks the started layers as passed, so a walk over a full queue stops at the oldest live layer.
+When the last passed layer starts, its exact end replaces the estimate.
+
+Channels of layers whose wakes have begun are requested, and the request of the oldest such layer
+from the head is served. One request is granted per cycle when the limiter allows it. The limiter
+has one 32-cycle timer per wake slot, loaded by each grant and full out of reset.
 
 Trip unit
 ~~~~~~~~~

@@ -264,7 +264,7 @@ The intake accepts one beat per cycle while CTRL.ENABLE is set, the queue has ro
 beat and, for a layer header, a descriptor is free. The queue holds 512 pulses and eight
 layers, so it always holds two layers of 256 pulses. Beats that are dropped need no room and
 are accepted one per cycle. ``s_axis_tready`` may also fall for one cycle after a layer's
-last beat and while a commit is being drained (see COMMIT). It never depends on ``s_axis_tvalid``,
+last beat and while the estimate group of a commit waits for the estimator (see COMMIT). It never depends on ``s_axis_tvalid``,
 but it can depend on the kind bits of the offered beat, so a shot header or a dropped beat is
 taken while the store is full.
 
@@ -292,8 +292,8 @@ Underrun
 ~~~~~~~~
 
 When a layer ends and the header of the next layer has already been accepted but the next
-layer has no decision yet, the next layer waits for its decision and the UNDERRUN counter
-increments once for it. A layer is counted at most once. No underrun is counted when the queue
+layer is neither admitted nor discarded (it is still arriving, undecided or deferred), the next
+layer waits for its decision and the UNDERRUN counter increments once for it. A layer is counted at most once. No underrun is counted when the queue
 holds no next layer.
 
 Energy estimate
@@ -315,8 +315,8 @@ where k[s][c] is the 18-bit unsigned coefficient, shift[s] is a 6-bit unsigned r
 ties to the even integer (RNE(x, 0) = x). Each pulse is narrowed once, so its rounding error is
 at most half an LSB and has no bias.
 
-A layer's pulse energy is the saturating sum of E[s] over its pulses. Its bias estimate
-bounds the idle power of the generators it keeps awake:
+A layer's pulse energy is the saturating sum of E[s] over its pulses. Its bias estimate G is an
+upper bound of the bias energy deposited on the layer's behalf (see "Bias charged to a layer"):
 
 .. code-block:: text
 
@@ -324,15 +324,19 @@ bounds the idle power of the generators it keeps awake:
    n    = n_xy + n_flux + n_ro
    W    = 32 * ceil(n / 4) + 32
    B    = length + LEAD + W + 10
-   G[s] = min(RNE((n_xy * bias[s][xy] + n_flux * bias[s][flux] + n_ro * bias[s][ro]) * B, 8),
-              2^48 - 1)
+   X[s] = n_xy * bias[s][xy] + n_flux * bias[s][flux] + n_ro * bias[s][ro]
+   G[s] = min(CEIL(X[s] * B, 8) + floor(B / 64) + 2, 2^48 - 1)     (X[s] > 0)
+   G[s] = 0                                                      (X[s] = 0)
 
-The 10 cycles in B cover the planning slack of the wake rule (8 cycles) and the gating delay
-after the layer ends (2 cycles), so B bounds the time the wake rule keeps each of the layer's
-generators awake for it. bias[s][c] is a 16-bit unsigned bias power per awake generator in units of 2^-8 energy units
-per cycle. An empty layer has pulse energy 0 and bias estimate 0. Layers are estimated with the
-coefficients, shifts, biases and LEAD that are active while they are estimated, which COMMIT
-keeps constant over a layer.
+CEIL(x, n) divides x by 2^n and rounds up. B bounds the cycles for which each of the layer's
+generators is charged to it: the wake window W, LEAD, the layer's length, 8 cycles of planning
+slack and the gating delay of 2 cycles after the layer ends. Bias is rounded to the nearest LSB
+once per window (bias_w below), and the charge of B cycles can touch at most floor(B / 64) + 2
+windows, so one LSB per window covers that rounding. A stage whose biases are zero for the
+layer's classes gets no bias_w from its generators, so its estimate is 0. bias[s][c] is a 16-bit unsigned bias power
+per awake generator in units of 2^-8 energy units per cycle. An empty layer has pulse energy 0
+and bias estimate 0. Layers are estimated with the coefficients, shifts, biases and LEAD that
+are active while they are estimated, which COMMIT keeps constant over a layer.
 
 LIFETIME[s] is the saturating sum of E[s] over every pulse that was written to the queue since
 reset, whatever the fate of its layer.
@@ -410,7 +414,7 @@ Pending deposits
 Alongside M the model keeps, per stage, the pending deposits D[s]: the deposits made in the
 open window so far, plus u_w of a closed window until M includes it. A layer's pulse energy is
 counted in exactly one of D, M and the owed energy O of the admission unit in every cycle. Bias
-energy of the open window is still owed by the running layer (below) and enters D when the
+energy of the open window is still owed by the admitted layers (below) and enters D when the
 window's bias_w is formed. bias_w is in D from window cycle 8 of the next window, and the new M
 is published in window cycle 29 of the next window.
 
@@ -434,27 +438,65 @@ evaluation of a layer whose deferral count is at or above the DEFER_MAX active t
 shot instead of deferring it (with DEFER_MAX = 0 the first failed evaluation aborts). The first
 decision on a layer is posted within 32 cycles of the later of its last beat and the cycle in
 which every layer ahead of it is admitted or discarded, unless owed energy of discarded layers
-is being released (up to eight cycles more).
+is being released or the decision parameters are being copied by a commit (up to eight cycles
+more for each). An evaluation uses the budgets, COOLDOWN and DEFER_MAX active
+when it starts, and a commit never copies them while an evaluation is under way.
 
 Owed energy
 ~~~~~~~~~~~
 
-- When a layer is admitted, its E[s] and G[s] are added to O[s].
-- While the layer runs, the bias of every window (bias_w[s], formed after the window closes) is
-  subtracted from the bias still owed by the layer that is running in that cycle, stopping at
-  zero. The subtraction takes effect no earlier than the cycle in which bias_w enters D and at
-  most two cycles later, and the over-count in between is conservative.
-- When the layer ends or is stopped by a trip, its E[s] leaves O[s] in the cycle it is deposited
-  into the open window, and the rest of its bias estimate leaves O[s] in the same cycle.
-- When an admitted layer is discarded before it starts (by a trip abort or a flush), everything
-  it still owes leaves O[s] within eight cycles of the discard, and no evaluation samples O in
-  between.
+The owed energy of a stage is O[s] = OE[s] + OB[s], the pulse energy and the bias still owed by
+admitted layers.
 
-O[s] is therefore zero whenever no admitted layer remains. Bias is attributed by window, not by
-cycle. The bias of the window in which one layer ended and the next began is subtracted from the
-later layer, and from a layer's end until the next bias_w enters D, the ended layer's last
-window of bias is in none of M, D and O. Together these can under-count P by at most two
-windows of bias.
+- When a layer is admitted, its E[s] is added to OE[s] and its G[s] to OB[s].
+- A layer's E[s] leaves OE[s] in the cycle in which it is deposited into the open window. When
+  an admitted layer is discarded before it starts (by a trip abort or a flush), its E[s] leaves
+  OE[s] within eight cycles of the discard, and no evaluation samples O in between.
+- Each window's bias_w[s] is taken from OB[s], stopping at zero. It is taken from the bias of
+  the oldest admitted layer first: the bias estimates of the admitted layers form a queue in
+  stream order, and bias_w is taken from its front. The subtraction takes effect no earlier than
+  the cycle in which bias_w enters D and at most two cycles later, and the over-count in between
+  is conservative.
+- A layer's descriptor is freed when the layer ends or, for a discarded layer, when it reaches
+  the head. Layers are freed in stream order, so the freed layers are always at the front of the
+  queue. When a bias_w is taken, what is left of the bias of every admitted layer freed before
+  the previous bias_w was taken leaves OB[s] in the same cycle, after the new bias_w has been
+  taken from the front. The bias of a layer freed between two takes therefore stays in OB for
+  two more takes, and it is used first by both.
+
+O[s] is therefore zero once no admitted layer remains and two windows of bias have been taken.
+A discarded layer's bias stays in OB until every admitted layer ahead of it has been freed.
+Every discard of an admitted layer is made by a flush or a trip abort (a budget abort discards
+only layers that have no decision yet). A discard also cancels an evaluation of the layer that
+is under way, so a discarded layer is never admitted afterwards. A layer stopped by a trip
+deposits its whole E when it stops. A reset clears O, the queue, every grant and a pending
+commit.
+
+Bias charged to a layer
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each cycle in which a generator's ``gen_power_en`` is high is charged to the oldest admitted
+layer that uses the generator, whose wakes have begun (see "Wake and power gating") and which
+did not end, stop or get discarded more than two cycles before. The wake rule charges each generator to a
+layer for at most B cycles: its wakes begin no more than LEAD + W + 8 cycles before its start,
+and its generators are gated within two cycles of its end or discard. A powered generator is
+always charged to some layer. Because bias is taken from the front of the queue and a layer's
+remainder leaves only after two more windows have been taken, OB[s] never runs out while bias
+charged to an admitted layer is still to come.
+
+Budget invariant
+~~~~~~~~~~~~~~~~
+
+An admission ensures M + D + O <= BUDGET for each stage in its cycle. A publish replaces part of
+D by M and lets the model decay, a pulse deposit moves energy from O to D, and bias_w moves
+energy from O to D, so none of them raises M + D + O. Hence, while the trim is zero (a build
+without it, or TRIM_LIMIT zero), the budgets, biases and LEAD are not changed by a commit and no
+trip has set since the admitted layers were admitted, M[s] + D[s] + O[s] <= BUDGET[s] holds in
+every cycle after an admission, except in the two cycles in which a bias_w is in D and not yet
+taken from OB. A trip breaks the bound because a layer whose wakes had begun before the trip is
+woken again after the clear, and its estimate has already paid for the cycles it was awake
+before the trip. After a trip or a commit of biases or LEAD, the bound holds again once every
+layer admitted before it has been freed and two bias_w have been taken since.
 
 Aborts
 ~~~~~~
@@ -502,20 +544,20 @@ Generators are power-gated while idle. A wake is a rising edge of ``gen_power_en
   cycles since the last of them woke, and that generator stays awake until the layer ends. LEAD
   is latched per layer when the layer closes, so the wake rule and the bias estimate use the same
   value.
-- Wakes are planned for every admitted layer that has not started, in order. A layer's nominal
-  start is the start of the running layer plus the lengths of the running layer and of every
-  admitted layer between them. Its wakes begin no earlier than its nominal start minus LEAD
-  minus (32 x ceil(n/4) + 32), where n counts its generators that are asleep, minus 8 cycles of
-  planning slack. With no layer running, the oldest admitted layer's wakes begin at its
-  admission, and later layers are planned as if it started in the current cycle. A layer whose
-  wakes have begun is planned until it ends or is discarded. Deferred, undecided and discarded
-  layers wake nothing.
+- Wakes are planned for admitted layers one layer at a time, in stream order. A layer's wakes
+  begin once every admitted layer ahead of it that has not started has been granted all its
+  wakes, and no earlier than its expected start minus LEAD minus (32 x ceil(n/4) + 32) minus 8
+  cycles of planning slack, where n counts its generators that are asleep. Its expected start is
+  the expected end of the layer ahead: the running layer's start plus its length, or, for an
+  admitted layer ahead that has not started, the later of its own expected start and the cycle
+  in which it will be ready, plus its length. With no layer running and none ahead, a layer's
+  wakes begin at its admission. A layer whose wakes have begun is planned until it ends or is
+  discarded. Deferred, undecided and discarded layers wake nothing.
+- A layer therefore starts no more than LEAD + 32 x ceil(n/4) + 32 + 8 cycles after its wakes
+  begin, unless a trip sets in between. This bound is what the bias estimate charges.
 - When a layer ends or is stopped, and when a layer that has not started is discarded, every
   generator that is not used by the running layer or by a planned layer is power-gated within two
   cycles. A generator used by a running or planned layer is never gated.
-- When the wake windows of several layers overlap, the limiter can delay a layer past its
-  nominal start. Its generators, and those of planned layers behind it, then stay awake longer
-  than their bias estimates assume.
 
 Trip
 ----
@@ -604,7 +646,8 @@ zero and writes nothing. Writes to read-only registers are ignored without error
 selects the bytes that a write changes, and ``pprot`` is ignored. Bits not named read zero.
 
 Shadowed registers (S in the table) are read and written as a shadow copy. Their active copy,
-which the hardware uses, takes the shadow's value at a commit.
+which the hardware uses, takes the shadow's value at a commit. A write to a shadowed register
+while a commit is pending completes with ``pslverr`` high and changes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -880,19 +923,35 @@ COMMIT
 ~~~~~~
 
 Writing 1 to CTRL.COMMIT requests a commit, and STATUS.COMMIT_PENDING is set until it is carried
-out. A request while one is pending has no further effect. The intake then accepts no beat
-outside a layer until every layer before it has been estimated and has had its first decision. At that
-point every shadowed register is copied to its active copy in one cycle, COMMIT_PENDING clears
-and COMMIT_DONE sets. With no layer open and nothing awaiting a decision, the commit is carried
-out within eight cycles. Note that a layer queued behind a deferred layer has its first
-decision only after the deferred layer is admitted or its shot aborted, so a commit can wait up
-to DEFER_MAX x COOLDOWN cycles, and the stream waits with it. A shadow write in the same cycle as the copy reaches the shadow only,
-and the copy takes the value from before the write.
+out. A request while one is pending has no further effect. The shadowed registers fall into two
+groups, each copied to its active copy in one cycle at its own boundary:
 
-A layer therefore always uses one set of coefficients, and a budget written while a layer is
-arriving never changes that layer's first decision. Deferred layers are evaluated again with the
-budgets, COOLDOWN and DEFER_MAX active at the time. The thermal model picks up new parameters when the next window
-closes.
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - registers
+     - copied
+   * - estimate
+     - COEF, SHIFT, BIAS_XY, BIAS_FLUX, BIAS_RO, LEAD
+     - at a layer boundary of the stream: the intake accepts no beat outside a layer until every
+       accepted beat has been estimated, then the group is copied
+   * - decision
+     - BUDGET, COOLDOWN, DEFER_MAX, C1, C2, TRIM_BASE, TRIM_GAIN, TRIM_SHIFT, TRIM_LIMIT
+     - between two evaluations: no evaluation starts in the copy cycle, and none is under way
+
+COMMIT_PENDING clears and COMMIT_DONE sets in the cycle after the later of the two copies. The
+decision group is copied within eight cycles of the request. The estimate group is copied within
+24 cycles of the request when no layer is open, and otherwise within 24 cycles of the end of the
+open layer's last beat. The decision copy never waits for a decision, so a raised budget reaches
+the next evaluation of a deferred layer. The estimate copy waits for the open layer's last beat,
+which can itself wait for room in the queue. While COMMIT_PENDING is set, a write to a shadowed
+register completes with ``pslverr`` high and changes nothing, so both copies of one commit take
+the values written before its request.
+
+A layer therefore always uses one set of coefficients, shifts, biases and LEAD, and every
+evaluation uses one set of budgets, COOLDOWN and DEFER_MAX. The thermal model picks up new C1,
+C2, bias and trim values when the next window closes after their copy.
 
 FLUSH
 ~~~~~
@@ -957,11 +1016,14 @@ Resources that requests can meet on
      - cleared, then incremented (reads 1)
    * - APB write 1 to an IRQ_STATUS bit and its hardware set
      - the bit stays set
-   * - COMMIT against a decision
-     - the copy waits until no layer awaits its first decision, so a first decision always uses
-       the budgets of the layer's own side of the commit
-   * - shadow write against the commit copy
-     - the copy takes the old value
+   * - COMMIT against an evaluation
+     - the decision group is copied between two evaluations, so an evaluation uses one set of
+       decision parameters
+   * - COMMIT against a layer arriving
+     - the estimate group is copied after the layer's last beat is estimated, so the layer uses
+       one set of estimate parameters
+   * - shadow write against a pending commit
+     - the write is refused with ``pslverr``, so a copy never meets a shadow write
    * - abort against admit, or against a layer completing
      - the discard wins
    * - trip set against TRIP_CTRL.CLEAR
