@@ -1,11 +1,11 @@
 include tools/tools.mk
 
 BUILDS := rtl/mpc.f rtl/mpc_no_section2.f rtl/mpc_no_trim.f rtl/mpc_no_log.f
-TEST_LISTS ?= $(wildcard dv/*.list) $(wildcard dv/unit/*/tests.list)
+TEST_LISTS ?= $(filter-out dv/tests_long.list,$(wildcard dv/*.list)) $(wildcard dv/unit/*/tests.list)
 ROUTED_NETLIST := build/pnr/results/asap7/mpc_top/base/6_final.v
 GLS_TESTS ?= smoke back_to_back trip_droop reset_traffic
 
-.PHONY: all ci lint elab test coverage formal synth pnr eqcheck gls mutants clean
+.PHONY: all ci lint elab test test-long coverage formal synth pnr eqcheck gls mutants clean
 
 all: ci
 
@@ -33,6 +33,10 @@ test:
 	@python3 dv/check_regs_header.py
 	@python3 dv/model/test_models.py
 	@FILTER="$(FILTER)" bash tools/run_tests.sh $(TEST_LISTS)
+
+# the random tests with every disturbance at more seeds and longer schedules
+test-long:
+	@FILTER="$(FILTER)" TEST_OUT=build/test-long bash tools/run_tests.sh dv/tests_long.list
 
 # whole design at the slow corner, worst paths in build/synth/paths.rpt
 synth:

@@ -12,8 +12,9 @@ Top-level testbench
 -------------------
 
 The testbench in dv/tb is module based. Bus-functional models drive the APB port
-(``apb_master``), the schedule stream with random ``tvalid`` gaps (``axis_source``) and the supply
-flags (``supply_monitor``). The generator bank model (``gen_bank``) checks every issued pulse and
+(``apb_master``, with random idle cycles between transfers), the schedule stream with random
+``tvalid`` gaps and single beats held back (``axis_source``) and the supply flags
+(``supply_monitor``). The generator bank model (``gen_bank``) checks every issued pulse and
 every edge of ``gen_power_en`` and ``gen_drive_en``: no pulse on a channel without drive and power,
 power for at least LEAD cycles before a pulse and through its duration, no overlap on a channel,
 at most one wake per cycle and four in any 32 cycles, also across resets. A thermal plant in
@@ -24,14 +25,121 @@ Two reference models give the expected values:
 
 - ``mpc_ref_pkg`` is the bit-exact transaction-level model of the path. It applies every format
   rule, predicts the store contents, descriptors, pulses, counters and log entries of each layer,
-  and computes E, G and LIFETIME exactly. The scoreboard replays the accepted beats through it
-  and checks each admitted layer's pulses at T + offset for one T, layers in order and no pulse
-  of a discarded layer.
+  and computes E, G and LIFETIME exactly, each layer with the estimate group committed before its
+  header. The scoreboard replays every test through it (see "Path check").
 - dv/model holds a bit-exact integer model and a float64 NumPy model of energy, bias, the thermal
   model, the trim and the projection. The word-side tests write a trace of the observation
   points and ``check_trace.py`` compares it with both models. It fails a test when a value is not
   bit-exact, when the float distance passes 2^-16 of full scale, or when a decision differs from
   the float model outside a margin of 2^-12 of the budget. Decisions inside that margin are listed.
+
+The owed energy in ``check_trace.py`` is a queue of bias estimates in stream order, built with
+the earliest and with the latest timing that the interface allows, and a decision must match one
+of the two. A trace with the option ``invariant`` is also checked in every cycle after the first
+admission for M + D + O <= BUDGET, with the published M, the observed D and the earliest O.
+``word_wake_overlap_edge`` queues three layers of 16 sleeping generators behind a running layer,
+and ``word_layer_change_edge`` starts a short layer in mid-window straight after a long one and
+offers a layer one LSB over the edge as the long one ends. Both admit layers exactly on or one LSB
+inside the budgets, with no heat decay and no trim, and check that M + D stays within the budgets
+once every layer has ended. ``word_commit_deferred`` commits a raised budget while a deferred
+layer waits out a COOLDOWN of 2000 cycles, and checks that the commit completes and the stream
+flows without waiting for that layer.
+
+Path check
+----------
+
+The scoreboard collects the accepted beats, the APB writes, the records, starts and ends, the
+rising edges of the admit and discard bits and the cycles in which ``gen_drive_en`` falls and
+rises. After a test it replays them through ``mpc_ref_pkg`` in cycle order. Within a cycle the
+starts and ends come first, then the decision bits, which show in the cycle after the decision,
+then a flush and then the beats, so a beat accepted in the flush cycle is flushed.
+
+The reference gives every layer that takes a descriptor its fate:
+
+- a format error closes the layer as discarded and drops beats up to the next good shot header,
+- a flush discards every layer that has not started and drops beats in the same way,
+- a budget abort discards the layer that caused it and every later layer of its shot, queued or
+  still arriving, and a trip does the same for the layers after the running one, which it stops,
+- every other complete layer must be admitted and must play.
+
+An abort reaches the intake a few cycles after the decision, and the specification gives no
+bound for that delay. Beats of the aborted shot accepted within eight cycles of the abort are
+therefore judged by the records: a header took a descriptor when its record follows in stream
+order, and a pulse was written while the energy of the cut layer's record is not yet reached.
+Later beats of the shot must be dropped, and a format error found in those eight cycles may or
+may not be counted. A layer whose end comes before T + length - 1 was stopped by a trip, and
+``gen_drive_en`` must fall within four cycles of that end. When a trip stops no layer, no layer
+may run across the fall, and a layer that ended within four cycles before it counts as stopped
+only when the log names it in a trip abort.
+
+With the fates known, the scoreboard checks every issued pulse against the reference (lane,
+channel, waveform, amplitude, duration and cycle T + offset), that layers start in stream order,
+after their admit bit, after the previous layer and never during a trip, and that no pulse of a
+malformed, aborted or flushed layer, or of a layer before its admission, reaches a generator. It
+also checks the E of every record and the G of every complete layer, every log entry, the
+counters, LIFETIME and the IRQ_STATUS bits of aborts, trips, underruns, deferrals and format
+errors. A part of a test that a reset ends is checked up to the reset, without the counters and
+LIFETIME, against the log entries read before it.
+
+UNDERRUN is predicted from the ends. After a layer ends, discarded layers are passed over, since
+they take no time, and the first layer left counts once when its header was accepted before the
+end and it has no admit or discard bit. A header or a decision within one cycle of the end can
+go either way, so the prediction is a range and the counter must lie in it.
+
+The path reference has no thermal state, so it cannot predict a budget decision. In a test that
+also writes the word trace, it takes each layer's decision from the observation points: an admit
+bit admits the layer, and a discard bit that no flush, trip or format error explains is the budget
+abort of that layer's shot. A layer retired at the head of the queue can lose its discard bit, and
+then the budget abort entry of the log gives the decision. ``check_trace.py`` checks every one of
+these decisions against the word model in the same test, and the path reference predicts
+everything that follows from them, which later layers and beats of the shot are dropped and
+which play. In a test without the trace the test gives the decisions: every complete layer is
+admitted unless the test names it with ``expect_budget_abort``, and any other budget abort fails
+the test.
+
+Random tests
+------------
+
+``random`` and ``random_budget`` run well-formed schedules with a format error now and then.
+``random_mixed`` runs three parts of 150 layers each (``+MIXED_LAYERS`` sets the number):
+
+- the first part has budgets that defer and abort, with DEFER_MAX between 1 and 4, and writes the
+  word trace,
+- the second part opens the budgets and ends in a reset at a random phase in mid-traffic, with an
+  APB read waiting through the reset,
+- the third part sends beats from the first cycle after the reset, under the reset settings until
+  its first commit.
+
+In every part a second process flushes, trips the block from the droop, overcurrent and
+thermometer sources in turn and clears it (sometimes with a clear written while the source is
+still active), commits new coefficients, shifts, biases, LEAD, budgets, COOLDOWN and DEFER_MAX
+while layers arrive, clears ENABLE for up to 400 cycles, holds the stream, and changes the
+``tvalid`` gaps and the idle cycles between APB transfers. The stream mixes empty layers, layers of
+one cycle, layers of 256 pulses and random layers, holds the last beat of one layer in twenty back
+for 100 to 600 cycles, and ends one shot in 25 with one of eleven format errors. Every layer has a
+tag of its own, which the reference uses to match records.
+
+dv/tests.list runs ``random_mixed`` at seed 701 and, from a random initial state, at seed 702.
+dv/tests_long.list runs six more seeds with 1,000 layers per part, two of them from a random
+initial state. In the simulator one run of dv/tests.list took about a minute on eight jobs, of
+which each ``random_mixed`` test took 8 seconds, and dv/tests_long.list took 90 seconds.
+
+Top-level checker
+-----------------
+
+``mpc_top_sva`` is bound to ``mpc_top`` and sees only its ports and observation points. Its
+assertion ``a_first_decision_bound`` checks the 32-cycle bound on a layer's first decision. The
+checker follows the layer headers and shot headers on the stream and takes a layer's last beat as
+the first ``tlast`` after its header, or its record when a format error, flush or abort closed it
+sooner. The bound runs from the later of that beat and the decision of every layer ahead. It grows
+by eight cycles when an admitted layer is discarded, which releases owed energy, and by eight more
+when a commit is requested, from eight cycles before the bound starts. A decision is an admit or
+discard bit, a flush written on the APB port, or the abort of the shot of an earlier layer, seen
+as its discard bit or its log entry. A deferral shows only in the log, so a layer without a bit at
+the end of its bound must have a defer entry, or a budget or format abort entry, stamped at most
+four cycles later. The checker reads the entries as the testbench pops them over APB. Where the
+log is absent, lost entries or is not read, such a layer is counted as not verifiable, and the
+count is printed when the simulation ends.
 
 Cover points
 ------------
@@ -55,7 +163,9 @@ Each cover point below is the case of the directed tests named beside it.
      - ``word_budget_exact``
    * - full-scale amplitude at maximum duration on all 64 channels
      - ``word_full_scale``, ``estimator_full_layer``
-   * - a budget write in mid-layer before and after COMMIT, a commit in mid-window
+   * - a budget write in mid-layer before and after COMMIT, a commit in mid-window, a commit while
+       a layer arrives that reaches its decision with the budget and only the next layer with
+       the coefficients
      - ``word_budget_mid_layer``, ``commit_mid_layer``, ``word_commit_mid_window``
    * - deferrals running out into an abort
      - ``word_defer_abort``
@@ -65,6 +175,13 @@ Each cover point below is the case of the directed tests named beside it.
      - ``reset_traffic``, ``wake_reset``
    * - each build option
      - ``word_no_section2``, ``word_no_trim``, ``word_no_log``, ``word_all_options``
+   * - an underrun after a late last beat, after malformed, flushed and budget-aborted layers
+       between, none with the next layer decided, with nothing queued or at a stop, and the
+       UNDERRUN interrupt
+     - ``underrun``
+   * - budget aborts, format errors, flushes, trips, commits, ENABLE and backpressure at random
+       times, and a reset in mid-traffic
+     - ``random_mixed_*``
 
 Mutants
 -------

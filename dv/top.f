@@ -7,6 +7,7 @@ rtl/mpc_sync2.v
 rtl/mpc_reset_sync.v
 rtl/mpc_ram_1r1w.v
 rtl/mpc_sat_add.v
+rtl/mpc_shadow.v
 rtl/mpc_regs.v
 rtl/mpc_log.v
 rtl/mpc_intake.v
@@ -17,6 +18,7 @@ rtl/mpc_estimator_bias.v
 rtl/mpc_estimator.v
 rtl/mpc_thermal_stage.v
 rtl/mpc_thermal.v
+rtl/mpc_owed.v
 rtl/mpc_admission.v
 rtl/mpc_wake.v
 rtl/mpc_trip.v
@@ -27,10 +29,13 @@ dv/sva/mpc_playback_sva.sv
 dv/sva/mpc_estimator_sva.sv
 dv/sva/mpc_thermal_sva.sv
 dv/sva/mpc_admission_sva.sv
+dv/sva/mpc_owed_sva.sv
 dv/sva/mpc_wake_sva.sv
 dv/sva/mpc_trip_sva.sv
 dv/sva/mpc_regs_sva.sv
+dv/sva/mpc_shadow_sva.sv
 dv/sva/mpc_log_sva.sv
+dv/sva/mpc_top_sva.sv
 dv/ref/mpc_ref_pkg.sv
 dv/tb/apb_master.sv
 dv/tb/axis_source.sv

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import bisect
+import itertools
 import math
 import os
 import sys
@@ -12,18 +13,27 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import mpc_float_model as real  # noqa: E402
 import mpc_word_model as word  # noqa: E402
-from mpc_registers import ADDR_CTRL, CTRL_COMMIT, CTRL_FLUSH, RegisterFile  # noqa: E402
-from mpc_trace import Trace, mask_bits  # noqa: E402
+from mpc_registers import ADDR_CTRL, CTRL_COMMIT, RegisterFile, copy_group  # noqa: E402
+from mpc_trace import (ABORT_REACH, LOG_KIND_ADMIT, LOG_KIND_DEFER, LOG_REACH,  # noqa: E402
+                       CAUSE_BUDGET, load)
 
 FULL = word.FULL_SCALE
 TOLERANCE = FULL / 2.0**16
 NEAR_TIE = 2.0**-12
+DECISION_COPY = 8
+ESTIMATE_COPY = 24
+DONE_DELAY = 2
+FIRST_DECISION = 32
 BIAS_PHASE = 7
 PUBLISH_PHASE = 29
 BIAS_LATENCY = 2
 EVAL_WINDOW = 16
 LOG_DELAY = 2
-REEVAL_SLACK = 40
+# the interface names no bound for a re-evaluation, so the first-decision bound and one commit
+# copy are taken as the limit after it becomes due
+REEVAL_SLACK = FIRST_DECISION + DECISION_COPY
+HOLD_DELAY = 8
+FREE_SLACK = 2
 STAGES = range(word.NUM_STAGES)
 
 
@@ -33,12 +43,13 @@ class Report:
         self.shown = shown
         self.failures = {}
         self.counts = {}
+        self.prefix = ""
 
     def fail(self, category, text):
         self.counts[category] = self.counts.get(category, 0) + 1
         kept = self.failures.setdefault(category, [])
         if len(kept) < self.shown:
-            kept.append(text)
+            kept.append(self.prefix + text)
 
     def total(self):
         return sum(self.counts.values())
@@ -74,11 +85,18 @@ class Deviation:
 
 class Commit:
 
-    def __init__(self, request, irq, params):
+    def __init__(self, request, irq, decision, estimate):
         self.request = request
         self.irq = irq
-        self.params = params
-        self.active_from = -1 if irq is None else irq - 1
+        self.decision = decision
+        self.estimate = estimate
+        if irq is None:
+            self.ranges = {"decision": (-1, -1), "estimate": (-1, -1)}
+        else:
+            # first cycle in which each group may be active, and the cycle by which it is
+            done = max(irq - 1, request + 1)
+            self.ranges = {"decision": (request + 1, min(request + DECISION_COPY + 1, done)),
+                           "estimate": (request + 1, done)}
 
 
 class Timeline:
@@ -104,6 +122,78 @@ class Timeline:
         return self.values[position] if position >= 0 else self.zero
 
 
+class Owed:
+
+    def __init__(self, zero, bias_delay, free_slack):
+        self.zero = list(zero)
+        self.bias_delay = bias_delay
+        self.free_slack = free_slack
+        self.admits = []
+        self.leaves = []
+        self.takes = []
+        self.frees = {}
+
+    def admit(self, time, key, energy, bias):
+        self.admits.append((time, key, list(energy), list(bias)))
+
+    def leave(self, time, key):
+        self.leaves.append((time, key))
+
+    def free(self, key, time):
+        self.frees[key] = time
+
+    def take(self, time, amount):
+        self.takes.append((time, list(amount)))
+
+    def counts_after(self, bias_time, free_time):
+        return bias_time > free_time + self.free_slack
+
+    def build(self):
+        line = Timeline()
+        self.dry = []
+        self.released = []
+        events = [(time, 0, item) for time, *item in self.admits]
+        events += [(time, 1, key) for time, key in self.leaves]
+        events += [(time + self.bias_delay, 2, (time, amount)) for time, amount in self.takes]
+        events.sort(key=lambda item: (item[0], item[1]))
+        energy_owed = {}
+        queue = []
+        for time, kind, item in events:
+            if kind == 0:
+                key, energy, bias = item
+                energy_owed[key] = energy
+                queue.append([key, list(bias), self.frees.get(key), 0])
+                line.add(time, [energy[s] + bias[s] for s in STAGES])
+            elif kind == 1:
+                if item in energy_owed:
+                    line.add(time, [-v for v in energy_owed.pop(item)])
+            else:
+                bias_time, amount = item
+                left = list(amount)
+                for entry in queue:
+                    if not any(left):
+                        break
+                    for s in STAGES:
+                        taken = min(entry[1][s], left[s])
+                        entry[1][s] -= taken
+                        left[s] -= taken
+                line.add(time, [left[s] - amount[s] for s in STAGES])
+                if any(v > 0 for v in left):
+                    self.dry.append((bias_time, left))
+                for entry in queue:
+                    if entry[2] is None or not self.counts_after(bias_time, entry[2]):
+                        break
+                    entry[3] += 1
+                while queue and queue[0][3] >= 2:
+                    key, rest, _, _ = queue.pop(0)
+                    self.released.append((time, key, rest))
+                    line.add(time, [-v for v in rest])
+        line.freeze(self.zero)
+        self.queue = queue
+        self.line = line
+        return line
+
+
 class Checker:
 
     def __init__(self, trace, report):
@@ -121,109 +211,158 @@ class Checker:
         self.windows = 0
         self.resyncs = 0
         self.commit_ambiguous = []
+        self.invariant_span = None
+        self.reeval_worst = None
 
     # parameters
 
     def build_commits(self):
         t = self.trace
         registers = RegisterFile(t.section2, t.trim)
-        self.commits = [Commit(-1, None, registers.params())]
-        events = [(time, 0, (addr, data, strobe)) for time, addr, data, strobe in t.writes]
+        reset = registers.params()
+        self.commits = [Commit(-1, None, reset, reset)]
+        events = [(time, 0, (addr, data, strobe, error))
+                  for time, addr, data, strobe, error in t.writes]
         events += [(irq - 1.5, 1, irq) for irq in t.irqs]
         events.sort(key=lambda item: (item[0], item[1]))
         pending = None
         for time, kind, item in events:
-            if kind == 0:
-                addr, data, strobe = item
-                if (addr & 0xFFC) == ADDR_CTRL and strobe & 1:
-                    if data & CTRL_COMMIT and pending is None:
-                        pending = time
-                    if data & CTRL_FLUSH:
-                        t.unsupported.append("flush in cycle %d" % time)
-                registers.write(addr, data, strobe)
-            elif pending is not None:
-                self.commits.append(Commit(pending, item, registers.params()))
-                pending = None
-        if pending is not None:
+            if kind == 1:
+                if pending is not None:
+                    self.commits.append(Commit(pending, item, snapshot, snapshot))
+                    pending = None
+                continue
+            addr, data, strobe, error = item
+            group = copy_group(addr)
+            if group is not None:
+                # a shadow write is refused while a commit is pending; within two cycles of the
+                # COMMIT_DONE interrupt either outcome is taken from the port
+                done = next((irq for irq in t.irqs if pending is not None and irq > pending), None)
+                near = any(abs(time - irq) <= 2 for irq in t.irqs)
+                refused = pending is not None and not (done is not None and time > done - 3)
+                if not near and bool(error) != refused:
+                    self.report.fail("commit", "shadow write of 0x%03x in cycle %d %s" %
+                                     (addr, time, "accepted while a commit is pending"
+                                      if refused else "refused with no commit pending"))
+                if error:
+                    continue
+            registers.write(addr, data, strobe)
+            commit = (addr & 0xFFC) == ADDR_CTRL and strobe & 1 and data & CTRL_COMMIT
+            if commit and pending is None:
+                pending = time
+                snapshot = registers.params()
+        if pending is not None and not t.cut:
             self.report.fail("commit", "commit requested in cycle %d never completed" % pending)
-        self.commit_starts = [c.active_from for c in self.commits]
 
-    def commit_for_layer(self, layer):
+    def check_commit_timing(self):
+        for commit in self.commits[1:]:
+            base = commit.request
+            for layer in self.trace.layers:
+                if layer.header_time <= commit.request < self.close_time(layer):
+                    base = self.close_time(layer)
+            limit = max(commit.request + DECISION_COPY, base + ESTIMATE_COPY) + DONE_DELAY
+            if commit.irq > limit:
+                self.report.fail("commit timing", "commit requested in cycle %d done in cycle %d, "
+                                 "expected by cycle %d (%s)" %
+                                 (commit.request, commit.irq, limit,
+                                  "open layer's last beat in cycle %d" % base
+                                  if base != commit.request else "no layer open"))
+
+    def close_time(self, layer):
+        # a layer cut by an abort closes when the abort reaches the intake
+        if layer.state == "cut":
+            return min(layer.close_time, layer.fate_time + ABORT_REACH + LOG_REACH)
+        return layer.close_time if layer.close_time is not None else self.trace.done
+
+    def estimate_at(self, header_time):
+        # the intake holds a header until the estimate group of an earlier request is copied
         index = 0
         for k, commit in enumerate(self.commits):
-            if commit.request < layer.header_time:
+            if commit.request < header_time:
                 index = k
-        return index
+        return index, self.commits[index].estimate
 
-    def active_at(self, time):
-        return bisect.bisect_right(self.commit_starts, time) - 1
+    def options(self, group, time):
+        found = [0]
+        for k in range(1, len(self.commits)):
+            first, last = self.commits[k].ranges[group]
+            if last <= time:
+                found = [k]
+            elif first <= time:
+                found.append(k)
+        return found
+
+    def options_between(self, group, first, last):
+        found = set(self.options(group, first)) | set(self.options(group, last))
+        for k in range(1, len(self.commits)):
+            low, high = self.commits[k].ranges[group]
+            if low <= last and high >= first:
+                found.add(k)
+        return sorted(found)
+
+    def decision_params(self, time, upto=None):
+        keys = self.options("decision", time) if upto is None else \
+            self.options_between("decision", time, upto)
+        return [self.commits[k].decision for k in keys]
 
     def thermal_candidates(self, close):
-        found = []
-        for time in (close - 2, close, close + 2):
-            k = self.active_at(time)
-            if k not in found:
-                found.append(k)
         keys = {}
-        for k in found:
-            keys.setdefault(self.commits[k].params.thermal_key(), k)
-        return sorted(keys.values())
+        for time in (close - 2, close, close + 2):
+            for kd in self.options("decision", time):
+                for ke in self.options("estimate", time):
+                    params = self.commits[kd].decision.combine(self.commits[ke].estimate)
+                    keys.setdefault(params.thermal_key(), ("%d/%d" % (kd, ke), params))
+        return list(keys.values())
 
     # estimator
 
     def check_layers(self):
         t = self.trace
         for layer in t.layers:
-            layer.commit = self.commit_for_layer(layer)
-            params = self.commits[layer.commit].params
+            params = layer.params
             pulses = [(c, a, d) for c, a, d, _ in layer.pulses]
-            layer.energy = word.layer_energy(pulses, params.coef, params.shift)
+            layer.pulse_energy = [[word.pulse_energy(a, d, params.coef[s][c], params.shift[s])
+                                   for s in STAGES] for c, a, d in pulses]
+            layer.energy = [0] * 4
+            for energy in layer.pulse_energy:
+                layer.energy = [word.saturate(a + b) for a, b in zip(layer.energy, energy)]
             layer.bias = word.layer_bias(layer.channels(), layer.length, params.lead, params.bias)
             layer.energy_real = real.layer_energy(pulses, params.coef, params.shift)
             layer.bias_real = real.layer_bias(layer.channels(), layer.length, params.lead,
                                               params.bias)
-
-        pointer = 0
-        for time, desc, tag, energy, bias in t.records:
-            while pointer < len(t.layers) and t.layers[pointer].desc != desc:
-                self.report.fail("record", "no record for %s" % t.layers[pointer].name())
-                pointer += 1
-            if pointer >= len(t.layers):
-                self.report.fail("record", "record in cycle %d for descriptor %d matches no layer" %
-                                 (time, desc))
+            if layer.record is None:
+                closed = self.close_time(layer)
+                if not t.cut or (layer.close_time is not None and closed + 64 < t.done):
+                    self.report.fail("record", "no record for %s" % layer.name())
                 continue
-            layer = t.layers[pointer]
-            pointer += 1
-            layer.record = (energy, bias)
-            layer.record_time = time
-            if tag != layer.tag:
-                self.report.fail("record", "record in cycle %d has tag %d, expected %s" %
-                                 (time, tag, layer.name()))
-            if not layer.closed or layer.cut:
+            if layer.state == "open":
                 continue
+            energy, bias = layer.record
             for s in STAGES:
                 where = "%s stage %d" % (layer.name(), s)
                 if energy[s] != layer.energy[s]:
-                    self.report.fail("energy exact", "%s: E %d, expected %d" %
-                                     (where, energy[s], layer.energy[s]))
+                    self.report.fail("energy exact", "%s: E %d, expected %d (%s, %d pulses)" %
+                                     (where, energy[s], layer.energy[s], layer.state,
+                                      len(layer.pulses)))
+                self.dev_energy.add(energy[s], layer.energy_real[s], "E of " + where,
+                                    self.report, "energy against float")
                 if bias[s] != layer.bias[s]:
                     self.report.fail("bias exact", "%s: G %d, expected %d" %
                                      (where, bias[s], layer.bias[s]))
-                self.dev_energy.add(energy[s], layer.energy_real[s], "E of " + where,
-                                    self.report, "energy against float")
                 self.dev_bias.add(bias[s], layer.bias_real[s], "G of " + where, self.report,
                                   "bias against float")
+        if t.record_next < len(t.records):
+            time, desc, tag, _, _ = t.records[t.record_next]
+            self.report.fail("record", "%d records match no layer, the first of tag %d in cycle "
+                             "%d" % (len(t.records) - t.record_next, tag, time))
 
         if t.lifetime is not None:
             total = [0] * 4
             total_real = np.zeros(4)
             for layer in t.layers:
-                params = self.commits[layer.commit].params
-                for c, a, d, _ in layer.pulses:
-                    for s in STAGES:
-                        total[s] = word.saturate(
-                            total[s] + word.pulse_energy(a, d, params.coef[s][c], params.shift[s]))
-                        total_real[s] += real.pulse_energy(a, d, params.coef[s][c], params.shift[s])
+                for energy in layer.pulse_energy:
+                    total = [word.saturate(a + b) for a, b in zip(total, energy)]
+                total_real += layer.energy_real
             for s in STAGES:
                 if t.lifetime[s] != total[s]:
                     self.report.fail("lifetime exact", "LIFETIME[%d] %d, expected %d" %
@@ -240,9 +379,9 @@ class Checker:
         tie_count = 0
         tie_sum = Fraction(0)
         for layer in self.trace.layers:
-            if layer.record is None or not layer.closed or not layer.pulses:
+            if layer.record is None or layer.state == "open" or not layer.pulses:
                 continue
-            params = self.commits[layer.commit].params
+            params = layer.params
             for s in STAGES:
                 shift = params.shift[s]
                 products = [word.pulse_product(a, d, params.coef[s][c])
@@ -284,31 +423,7 @@ class Checker:
 
     def map_events(self):
         t = self.trace
-        for time, desc in t.starts:
-            layer = t.holder(desc, time)
-            if layer is None:
-                self.report.fail("playback", "start of descriptor %d in cycle %d" % (desc, time))
-            else:
-                layer.start = time
-        self.end_at = {}
-        for time, desc in t.ends:
-            layer = t.holder(desc, time)
-            if layer is None:
-                self.report.fail("playback", "end of descriptor %d in cycle %d" % (desc, time))
-            else:
-                layer.end = time
-                self.end_at[time] = layer
-        for time, mask in t.admits:
-            for desc in mask_bits(mask):
-                layer = t.holder(desc, time)
-                if layer is not None:
-                    layer.admit_time = time
-                    layer.evaluations.append((time, "admit", 0, None))
-        for time, mask in t.discards:
-            for desc in mask_bits(mask):
-                layer = t.holder(desc, time)
-                if layer is not None:
-                    layer.discard_time = time
+        self.end_at = {layer.end: layer for layer in t.layers if layer.end is not None}
         self.deposit_list = []
         for time, value in t.deposits:
             layer = self.end_at.get(time - 1)
@@ -372,13 +487,12 @@ class Checker:
             seen = published.get(window)
             options = []
             before = fixed.copy_state()
-            for k in self.thermal_candidates(close):
-                params = self.commits[k].params
+            for k, params in self.thermal_candidates(close):
                 bias = word.window_bias(awake, params.bias)
                 deposit = [word.saturate(pulses[s] + bias[s]) for s in STAGES]
                 fixed.set_state(before)
                 state = fixed.update(deposit, samples.get(window, {}), params)
-                options.append((k, bias, state))
+                options.append((k, bias, state, params))
             chosen = options[-1]
             if seen is not None:
                 for option in options:
@@ -386,11 +500,10 @@ class Checker:
                         chosen = option
                         break
             if len(options) > 1:
-                self.commit_ambiguous.append("window %d takes the parameters of commit %d" %
-                                             (window, chosen[0]))
-            k, bias, state = chosen
+                self.commit_ambiguous.append("window %d takes the parameters of commits %s "
+                                             "(decision/estimate)" % (window, chosen[0]))
+            k, bias, state, params = chosen
             fixed.set_state(state)
-            params = self.commits[k].params
             self.bias_int[window] = bias
             self.bias_real[window] = real.window_bias(awake, params.bias)
             deposit = deposit_real.get(window, np.zeros(4)) + self.bias_real[window]
@@ -468,6 +581,7 @@ class Checker:
             observed.add(time, [a - b for a, b in zip(value, previous)])
             previous = value
         observed.freeze([0] * 4)
+        self.pend_seen = observed
         for time in sorted(set(pending.times) | set(observed.times)):
             if t.done is not None and time > t.done:
                 break
@@ -492,87 +606,99 @@ class Checker:
         self.model = model
         self.model_line_real = model_real
 
-        self.owed = self.owed_timeline(False, 1)
-        self.owed_late = self.owed_timeline(False, BIAS_LATENCY + 1)
-        self.owed_real = self.owed_timeline(True, 1)
-        self.owed_real_late = self.owed_timeline(True, BIAS_LATENCY + 1)
+        # the earliest and the latest the owed energy can leave, taken as bounds
+        self.owed = self.owed_model(False, False).line
+        late = self.owed_model(False, True)
+        self.owed_late = late.line
+        self.owed_dry = late.dry
+        self.owed_real = self.owed_model(True, False).line
+        self.owed_real_late = self.owed_model(True, True).line
 
-    def owed_timeline(self, floating, bias_delay):
+    def owed_model(self, floating, late):
         t = self.trace
-        line = Timeline()
-        owed = {}
-        events = []
+        if late:
+            model = Owed([0.0] * 4 if floating else [0] * 4, BIAS_LATENCY + 1, FREE_SLACK)
+        else:
+            model = Owed([0.0] * 4 if floating else [0] * 4, 1, -FREE_SLACK - 1)
         for layer in t.layers:
-            if layer.admit_time is not None:
-                events.append((layer.admit_time, 0, layer))
+            if layer.admit_time is None:
+                continue
+            model.admit(layer.admit_time, layer.index,
+                        layer.energy_real if floating else layer.energy,
+                        layer.bias_real if floating else layer.bias)
             if layer.deposit_time is not None:
-                events.append((layer.deposit_time + 1, 2, layer))
-            if layer.discard_time is not None:
-                events.append((layer.discard_time, 3, layer))
-        for window, time in self.bias_time.items():
+                model.leave(layer.deposit_time + 1, layer.index)
+            elif layer.start is None and layer.discard_range is not None:
+                # the discard bit shows the cycle after the discard, and E leaves within eight
+                # cycles of it
+                first, last = layer.discard_range
+                model.leave(last + HOLD_DELAY if late else first - 1, layer.index)
+            if layer.free is not None:
+                model.free(layer.index, layer.free[1] if late else layer.free[0])
+        for window, time in sorted(self.bias_time.items()):
             if window in self.bias_int:
-                events.append((time + bias_delay, 1, window))
-        events.sort(key=lambda item: (item[0], item[1]))
-        for time, kind, item in events:
-            if kind == 0:
-                energy = item.energy_real if floating else item.energy
-                bias = item.bias_real if floating else item.bias
-                owed[item.index] = [list(energy), list(bias)]
-                line.add(time, [energy[s] + bias[s] for s in STAGES])
-            elif kind == 1:
-                running = self.running_layer(time - bias_delay)
-                if running is None or running.index not in owed:
-                    continue
-                window_bias = self.bias_real[item] if floating else self.bias_int[item]
-                left = owed[running.index][1]
-                taken = [min(left[s], window_bias[s]) for s in STAGES]
-                owed[running.index][1] = [left[s] - taken[s] for s in STAGES]
-                line.add(time, [-v for v in taken])
-            elif item.index in owed:
-                energy, bias = owed.pop(item.index)
-                line.add(time, [-(energy[s] + bias[s]) for s in STAGES])
-        line.freeze([0.0] * 4 if floating else [0] * 4)
-        return line
+                model.take(time, self.bias_real[window] if floating else self.bias_int[window])
+        model.build()
+        return model
 
-    def running_layer(self, time):
-        if not hasattr(self, "started"):
-            self.started = sorted((l.start, l.index) for l in self.trace.layers
-                                  if l.start is not None)
-        position = bisect.bisect_right(self.started, (time, 1 << 30)) - 1
-        if position < 0:
-            return None
-        layer = self.trace.layers[self.started[position][1]]
-        if layer.end is None or layer.end >= time:
-            return layer
-        return None
+    def check_invariant(self):
+        t = self.trace
+        if not t.options.get("invariant"):
+            return
+        admitted = [l.admit_time for l in t.layers if l.admit_time is not None]
+        if not admitted:
+            self.report.fail("budget invariant", "no layer admitted")
+            return
+        first = min(admitted)
+        model = Timeline()
+        previous = [0] * 4
+        for entry in t.publishes:
+            model.add(entry[0], [a - b for a, b in zip(entry[1], previous)])
+            previous = entry[1]
+        model.freeze([0] * 4)
+        changes = set(model.times) | set(self.pend_seen.times) | set(self.owed.times) | {first}
+        for commit in self.commits[1:]:
+            changes |= set(commit.ranges["decision"])
+        self.invariant_span = (first, t.done, 0)
+        for time in sorted(changes):
+            if time < first or time > t.done:
+                continue
+            self.invariant_span = (first, t.done, self.invariant_span[2] + 1)
+            budget = [max(p.budget[s] for p in self.decision_params(time)) for s in STAGES]
+            total = [model.at(time)[s] + self.pend_seen.at(time)[s] + self.owed.at(time)[s]
+                     for s in STAGES]
+            over = [s for s in STAGES if total[s] > budget[s]]
+            if over:
+                self.report.fail("budget invariant", "cycle %d: M + D + O %s over BUDGET %s on "
+                                 "stages %s" % (time, total, budget, over))
+        for time, left in self.owed_dry:
+            self.report.fail("owed bias", "bias_w of cycle %d exceeds the owed bias by %s" %
+                             (time, left))
 
     # admission
 
     def collect_log(self):
         t = self.trace
-        for entry in t.logs:
-            stamp = entry & ((1 << 48) - 1)
-            shot = (entry >> 48) & 0xFFFF
-            tag = (entry >> 64) & 0xFFFF
-            kind = (entry >> 80) & 0xF
-            mask = (entry >> 84) & 0xF
-            cause = (entry >> 88) & 0xF
-            defers = (entry >> 96) & 0xFF
-            if kind == 2 or (kind == 3 and cause == 0):
-                layer = t.find_layer(shot, tag, stamp)
+        self.last_stamp = -1
+        for entry in t.entries():
+            self.last_stamp = max(self.last_stamp, entry.stamp)
+            if entry.kind == LOG_KIND_DEFER or entry.is_abort(CAUSE_BUDGET):
+                layer = t.find_layer(entry.shot, entry.tag, entry.stamp)
                 if layer is None:
                     self.report.fail("log", "entry of kind %d for unknown shot %d tag %d" %
-                                     (kind, shot, tag))
+                                     (entry.kind, entry.shot, entry.tag))
                     continue
-                layer.evaluations.append((stamp, "defer" if kind == 2 else "abort", mask, defers))
-            elif kind == 1:
-                layer = t.find_layer(shot, tag, stamp)
+                layer.evaluations.append((entry.stamp, "defer" if entry.kind == LOG_KIND_DEFER
+                                          else "abort", entry.mask, entry.defers))
+            elif entry.kind == LOG_KIND_ADMIT:
+                layer = t.find_layer(entry.shot, entry.tag, entry.stamp)
                 if layer is None or layer.admit_time is None:
                     self.report.fail("log", "admit entry for shot %d tag %d without an admit bit" %
-                                     (shot, tag))
-                elif not layer.admit_time - LOG_DELAY - 2 <= stamp <= layer.admit_time + LOG_DELAY:
+                                     (entry.shot, entry.tag))
+                elif not layer.admit_time - LOG_DELAY - 2 <= entry.stamp <= \
+                        layer.admit_time + LOG_DELAY:
                     self.report.fail("log", "admit entry of %s stamped %d, admit bit in cycle %d" %
-                                     (layer.name(), stamp, layer.admit_time))
+                                     (layer.name(), entry.stamp, layer.admit_time))
 
     def project(self, layer, time, floating, late=False):
         if floating:
@@ -587,7 +713,17 @@ class Checker:
 
     def check_admission(self):
         t = self.trace
-        previous_admit = -1
+        # the latest cycle by which every layer ahead was admitted or discarded, and the
+        # discards of admitted layers, which release owed energy
+        self.ahead_settled = []
+        latest = -1
+        for layer in t.layers:
+            self.ahead_settled.append(latest)
+            settled = layer.settled()
+            latest = None if latest is None or settled is None else max(latest, settled)
+        self.releases = [l.discard_range for l in t.layers
+                         if l.discard_range is not None and l.admit_time is not None]
+        ahead_settled = -1
         for layer in t.layers:
             layer.evaluations.sort(key=lambda item: item[0])
             last_eval = -1
@@ -598,24 +734,24 @@ class Checker:
                 upper = time if logged else time - 1
                 lower = max(time - EVAL_WINDOW - (LOG_DELAY if logged else 0),
                             layer.record_time if layer.record_time is not None else -1,
-                            previous_admit + 1, last_eval + 1)
+                            ahead_settled + 1, last_eval + 1)
                 where = "%s evaluation %d (%s in cycle %d)" % (layer.name(), number, kind, time)
                 if layer.record_time is None or lower > upper:
                     self.report.fail("admission order", "%s: no sample cycle fits (record %s, "
-                                     "admit ahead %d)" % (where, layer.record_time, previous_admit))
+                                     "layers ahead settled %d)" % (where, layer.record_time,
+                                                                   ahead_settled))
                     last_eval = time
                     continue
                 outcomes = {}
                 outcomes_real = {}
                 closest = None
-                for sample in range(lower, upper + 1):
-                    k = layer.commit if number == 0 else self.active_at(sample)
-                    budget = self.commits[k].params.budget
-                    for late in (False, True):
-                        exact = self.project(layer, sample, False, late)
+                for sample, late in itertools.product(range(lower, upper + 1), (False, True)):
+                    exact = self.project(layer, sample, False, late)
+                    approx = self.project(layer, sample, True, late)
+                    for params in self.decision_params(sample):
+                        budget = params.budget
                         over = sum(1 << s for s in STAGES if exact[s] > budget[s])
                         outcomes.setdefault((over == 0, over), []).append(sample)
-                        approx = self.project(layer, sample, True, late)
                         fits = all(approx[s] <= budget[s] for s in STAGES)
                         outcomes_real.setdefault(fits, []).append(sample)
                         room = real.margin(approx, budget)
@@ -652,33 +788,65 @@ class Checker:
                                      (where, defers, defer_field))
                 if number > 0:
                     self.check_reevaluation(layer, number, where)
+                else:
+                    self.check_first_decision(layer, time - (LOG_DELAY if logged else 0), where)
                 if kind in ("abort", "defer"):
-                    limit = self.commits[self.active_at(time)].params.defer_max
-                    if kind == "defer" and defers > limit:
+                    limits = [p.defer_max for p in self.decision_params(lower, upper)]
+                    if kind == "defer" and defers > max(limits):
                         self.report.fail("defer count", "%s: deferral %d with DEFER_MAX %d" %
-                                         (where, defers, limit))
+                                         (where, defers, max(limits)))
+                    limit = min(limits)
                     if kind == "abort" and defers < limit:
                         self.report.fail("defer count", "%s: abort after %d deferrals, DEFER_MAX "
                                          "%d" % (where, defers, limit))
                 last_eval = time
-            if layer.admit_time is not None:
-                previous_admit = layer.admit_time
+            settled = layer.settled()
+            if settled is not None:
+                ahead_settled = max(ahead_settled, settled)
+
+    def check_first_decision(self, layer, time, where):
+        t = self.trace
+        if not layer.complete or (t.cut and time >= self.last_stamp):
+            return
+        settled = self.ahead_settled[layer.index]
+        if settled is None:
+            return
+        base = max(layer.last_time, settled)
+        limit = base + FIRST_DECISION
+        if any(base - HOLD_DELAY <= last and first <= time for first, last in self.releases):
+            limit += HOLD_DELAY
+        if any(c.ranges["decision"][0] - 1 <= time and c.ranges["decision"][1] >= base
+               for c in self.commits[1:]):
+            limit += DECISION_COPY
+        if time > limit:
+            self.report.fail("decision timing", "%s: first decision %d cycles after the last beat "
+                             "or the layers ahead were settled (cycle %d)" %
+                             (where, time - base, base))
 
     def check_reevaluation(self, layer, number, where):
         earlier = layer.evaluations[number - 1][0]
         time = layer.evaluations[number][0]
-        cooldown = self.commits[self.active_at(earlier)].params.cooldown
+        if self.trace.cut and time >= self.last_stamp:
+            return
+        cooldowns = [p.cooldown for p in self.decision_params(earlier - EVAL_WINDOW, earlier)]
+        cooldown = min(cooldowns)
         if time - earlier < cooldown - LOG_DELAY:
             self.report.fail("cooldown", "%s: %d cycles after the deferral, COOLDOWN %d" %
                              (where, time - earlier, cooldown))
+        cooldown = max(cooldowns)
         publishes = sorted(self.publish_time.values())
         after = [p for p in publishes if p > earlier - LOG_DELAY]
         if not after or after[0] > time:
             self.report.fail("cooldown", "%s: no publish since the deferral in cycle %d" %
                              (where, earlier))
-        elif max(after[0], earlier + cooldown) + REEVAL_SLACK < time:
+            return
+        # a publish in the cycles by which the entry can trail the deferral may have come first
+        surely_after = [p for p in after if p > earlier and p <= time]
+        due = max(surely_after[0] if surely_after else after[0], earlier + cooldown)
+        self.reeval_worst = max(self.reeval_worst or 0, time - due)
+        if due + REEVAL_SLACK < time:
             self.report.fail("cooldown", "%s: re-evaluated %d cycles after it became due" %
-                             (where, time - max(after[0], earlier + cooldown)))
+                             (where, time - due))
 
     @staticmethod
     def describe(outcomes):
@@ -690,12 +858,14 @@ class Checker:
 
     def run(self):
         t = self.trace
-        for text in t.unsupported:
-            self.report.fail("trace", text)
         if t.done is None:
             self.report.fail("trace", "trace has no closing line")
             t.done = max([b[0] for b in t.beats] + [0]) + 1
         self.build_commits()
+        t.build(self.estimate_at)
+        for category, text in t.problems:
+            self.report.fail(category, text)
+        self.check_commit_timing()
         self.check_layers()
         self.rounding()
         self.map_events()
@@ -703,12 +873,25 @@ class Checker:
         self.build_timelines()
         self.collect_log()
         self.check_admission()
+        self.check_invariant()
 
     def summary(self):
         t = self.trace
-        print("trace %s: %d layers, %d records, %d windows, %d decisions, %d commits, cap 0x%x" %
+        if t.epoch:
+            print("after reset %d:" % t.epoch)
+        print("trace %s: %d layers, %d records, %d windows, %d decisions, %d commits, cap 0x%x%s" %
               (t.name, len(t.layers), len(t.records), self.windows, self.decisions,
-               len(self.commits) - 1, t.cap))
+               len(self.commits) - 1, t.cap, ", cut by a reset in cycle %d" % t.done
+               if t.cut else ""))
+        fates = {}
+        for layer in t.layers:
+            key = layer.fate or ("played" if layer.start is not None else layer.state)
+            fates[key] = fates.get(key, 0) + 1
+        print("layers: %s; %d format errors, %d flushes, %d shot aborts, %d stopped, %d cut" %
+              (", ".join("%d %s" % (n, k) for k, n in sorted(fates.items())),
+               len(t.format_errors), len(t.flushes), len(t.aborts),
+               sum(1 for l in t.layers if l.stopped),
+               sum(1 for l in t.layers if l.state == "cut")))
         print("E against float: " + self.dev_energy.text())
         print("G against float: " + self.dev_bias.text())
         print("LIFETIME against float: " + self.dev_lifetime.text())
@@ -719,6 +902,10 @@ class Checker:
         print("rounding: %d pulse energies, mean %.5f LSB and worst %.4f LSB per pulse, %d ties "
               "with mean %.5f" % (self.round_pulses, self.round_mean, self.round_worst,
                                   self.tie_pulses, self.tie_mean))
+        if self.invariant_span:
+            print("M + D + O within BUDGET from cycle %d to %d (%d changes)" % self.invariant_span)
+        if self.reeval_worst is not None:
+            print("re-evaluations: at most %d cycles after due" % self.reeval_worst)
         if self.resyncs:
             print("thermal state taken from the publish after %d mismatches" % self.resyncs)
         for text in self.commit_ambiguous:
@@ -735,11 +922,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("trace")
     args = parser.parse_args()
-    trace = Trace(args.trace)
     report = Report()
-    checker = Checker(trace, report)
-    checker.run()
-    checker.summary()
+    for trace in load(args.trace):
+        report.prefix = "after reset %d: " % trace.epoch if trace.epoch else ""
+        checker = Checker(trace, report)
+        checker.run()
+        checker.summary()
     report.print()
     if report.total():
         print("check_trace: FAILED with %d errors" % report.total())

@@ -24,8 +24,27 @@ CTRL_COMMIT = 1 << 1
 CTRL_FLUSH = 1 << 2
 
 
+# the commit copies these with the estimator, the rest between two evaluations
+ESTIMATE_FIELDS = ("coef", "shift", "bias", "lead")
+
+
 def stage_address(stage, offset):
     return STAGE_BASE + STAGE_STRIDE * stage + offset
+
+
+def copy_group(address):
+    address &= 0xFFC
+    if address >= COEF_BASE or address in (ADDR_SHIFT, ADDR_LEAD):
+        return "estimate"
+    if address in (ADDR_COOLDOWN, ADDR_DEFER_MAX):
+        return "decision"
+    if STAGE_BASE <= address < STAGE_BASE + STAGE_STRIDE * NUM_STAGES:
+        offset = (address - STAGE_BASE) % STAGE_STRIDE
+        if OFS_BIAS <= offset < OFS_BIAS + 4 * NUM_CLASSES:
+            return "estimate"
+        if offset <= OFS_TRIM_LIMIT_HI:
+            return "decision"
+    return None
 
 
 class Params:
@@ -44,6 +63,13 @@ class Params:
         self.trim_gain = [0] * NUM_STAGES
         self.trim_shift = [0] * NUM_STAGES
         self.trim_limit = [0] * NUM_STAGES
+
+    def combine(self, estimate):
+        merged = Params()
+        merged.__dict__.update(self.__dict__)
+        for name in ESTIMATE_FIELDS:
+            setattr(merged, name, getattr(estimate, name))
+        return merged
 
     def thermal_key(self):
         return (tuple(self.c1), tuple(self.c2), tuple(map(tuple, self.bias)), tuple(self.trim_base),

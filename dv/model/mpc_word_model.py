@@ -78,15 +78,24 @@ def bias_span(counts, length, lead):
     return length + lead + 32 * ((used + 3) // 4) + 32 + SPAN_MARGIN
 
 
+def ceil_shift(value, shift):
+    return -((-value) >> shift)
+
+
 def layer_bias(channels, length, lead, bias):
     counts = class_counts(channels)
     if sum(counts) == 0:
         return [0] * NUM_STAGES
     span = bias_span(counts, length, lead)
+    # one LSB for every window the charge can touch covers the rounding of bias_w
+    windows = span // WINDOW + 2
     result = []
     for stage in range(NUM_STAGES):
         power = sum(counts[k] * bias[stage][k] for k in range(NUM_CLASSES))
-        result.append(saturate(rne(power * span, BIAS_FRACTION)))
+        if power == 0:
+            result.append(0)
+        else:
+            result.append(saturate(ceil_shift(power * span, BIAS_FRACTION) + windows))
     return result
 
 

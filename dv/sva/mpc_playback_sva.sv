@@ -34,7 +34,14 @@ module mpc_playback_sva (
     input logic do_start,
     input logic do_retire,
     input logic [3:0] free_ptr,
-    input logic [3:0] dec_ptr
+    input logic [3:0] dec_ptr,
+    input logic int_close_valid,
+    input logic [2:0] int_close_desc,
+    input logic [9:0] int_close_base,
+    input logic [8:0] int_close_count,
+    input logic [7:0] adm_admit,
+    input logic [7:0] adm_discard,
+    input logic reg_flush
 );
 
   // checks start one cycle after reset, because reset releases at a clock edge and the first
@@ -44,6 +51,35 @@ module mpc_playback_sva (
     if (!rst_n) sva_armed_q <= 1'b0;
     else sva_armed_q <= 1'b1;
   end
+
+  // proved in formal/playback_formal.sv and checked here in every test
+  logic [9:0] layer_end[8];
+
+  always_ff @(posedge clk) begin
+    if (int_close_valid) layer_end[int_close_desc] <= int_close_base + 10'(int_close_count);
+  end
+
+  // admission discards an admitted layer only after a flush or trip; the unit bench also
+  // discards without one to exercise the kills, and the proof assumes it never does
+  logic [7:0] admit_last;
+  logic [7:0] discard_last;
+  logic stop_last;
+
+  always_ff @(posedge clk) begin
+    admit_last <= adm_admit;
+    discard_last <= adm_discard;
+    stop_last <= reg_flush || trp_active;
+  end
+
+  wire bare_discard = |(adm_discard & ~discard_last & admit_last) && !stop_last;
+
+  ap_start_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      pb_start_valid && !bare_discard |-> adm_admit[pb_start_desc] && !adm_discard[pb_start_desc]);
+
+  ap_free_at_layer_end :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      pb_free_valid |-> pb_que_rd_ptr == layer_end[pb_free_desc]);
 
   logic [2:0] free_expect;
   logic [8:0] read_ahead;
@@ -186,5 +222,12 @@ bind mpc_playback mpc_playback_sva u_sva (
     .do_start         (do_start),
     .do_retire        (do_retire),
     .free_ptr         (pb_free_ptr_q),
-    .dec_ptr          (pb_dec_ptr_q)
+    .dec_ptr          (pb_dec_ptr_q),
+    .int_close_valid  (int_close_valid),
+    .int_close_desc   (int_close_desc),
+    .int_close_base   (int_close_base),
+    .int_close_count  (int_close_count),
+    .adm_admit        (adm_admit),
+    .adm_discard      (adm_discard),
+    .reg_flush        (reg_flush)
 );

@@ -38,6 +38,9 @@ module apb_master (
   // reset holds pready low, so tests that hold reset long raise this
   int unsigned timeout = 2000;
 
+  // chance in percent of an idle cycle before each transfer
+  int unsigned gap_percent = 0;
+
   initial begin
     psel    = 1'b0;
     penable = 1'b0;
@@ -53,6 +56,7 @@ module apb_master (
       request_t request;
       int unsigned waited;
       @(posedge clk);
+      if (requests.size() != 0 && gap_percent != 0 && ($urandom % 100) < gap_percent) continue;
       if (requests.size() != 0) begin
         request = requests.pop_front();
         last_start_cycle = cycle;

@@ -10,7 +10,9 @@ module axis_source (
     output logic        tlast
 );
 
-  logic [64:0] pending[$];
+  // each beat waits the cycles in its top bits before it is offered
+  logic [80:0] pending[$];
+  int unsigned waited = 0;
 
   // accepted beats, for the reference model
   logic [63:0] accepted_data[$];
@@ -39,11 +41,17 @@ module axis_source (
   endtask
 
   task automatic push(input logic [63:0] data, input bit last);
-    pending.push_back({last, data});
+    pending.push_back({16'd0, last, data});
+  endtask
+
+  // hold back the beat pushed last, if it is still waiting
+  task automatic delay_last(input int unsigned cycles);
+    if (pending.size() != 0) pending[pending.size()-1][80:65] = 16'(cycles);
   endtask
 
   task automatic clear();
     pending.delete();
+    waited = 0;
     accepted_data.delete();
     accepted_last.delete();
     accepted_cycle.delete();
@@ -54,10 +62,10 @@ module axis_source (
   endfunction
 
   task automatic wait_drained(input int unsigned limit = 1000000);
-    int unsigned waited = 0;
-    while (queued() != 0 && waited < limit) begin
+    int unsigned cycles = 0;
+    while (queued() != 0 && cycles < limit) begin
       @(posedge clk);
-      waited++;
+      cycles++;
     end
   endtask
 
@@ -72,9 +80,15 @@ module axis_source (
         accepted_cycle.push_back(cycle);
       end
       if (!tvalid || tready) begin
-        if (pending.size() != 0 && !hold && (next_random() % 100) >= gap_percent) begin
-          {tlast, tdata} <= pending.pop_front();
+        if (pending.size() != 0 && !hold && waited < int'(pending[0][80:65])) begin
+          waited++;
+          tvalid <= 1'b0;
+        end else if (pending.size() != 0 && !hold && (next_random() % 100) >= gap_percent) begin
+          logic [80:0] beat;
+          beat = pending.pop_front();
+          {tlast, tdata} <= beat[64:0];
           tvalid <= 1'b1;
+          waited = 0;
         end else begin
           tvalid <= 1'b0;
         end

@@ -234,6 +234,7 @@ task automatic test_abort_next_layer(input bit next_shot);
   check_lifetime = 1'b0;
   cheap = '{1, 2, 3, 4};
   costly = '{0};
+  expect_budget_abort(20, 2);
   push_shot(20);
   push_grid_layer(1, 30, 8, cheap);
   push_grid_layer(2, 30, 4, costly, 1, 4);
@@ -334,9 +335,11 @@ task automatic test_commit_mid_layer();
   int costly[$];
   logic [31:0] status;
   logic [5:0] shifts[4];
+  longint last_beat;
   clean_start();
   start_log_drain();
   set_coef(0, 0, 18'h3FFFF);
+  set_coef(0, 1, 18'h3FFFF);
   shifts = '{30, 0, 0, 0};
   set_shift(shifts);
   reg_write(stage_addr(0, OFS_C1), 32'hFFFF_FFFF);
@@ -348,12 +351,22 @@ task automatic test_commit_mid_layer();
   push_shot(50);
   u_src.gap_percent = 85;
   push_grid_layer(1, 200, 40, costly, 2, 4);
+
+  // the budget reaches the arriving layer's decision, the coefficients only the next layer
   while (u_src.accepted_data.size() < 12) @(posedge clk);
+  set_coef(0, 0, 18'd1);
+  set_coef(0, 1, 18'd1);
   set_budget(0, 48'd1000);
   reg_write(ADDR_CTRL, 32'h3);
+  expect_budget_abort(50, 1);
+  wait_cycles(30);
   reg_read(ADDR_STATUS, status);
-  if (!status[STATUS_COMMIT_PENDING]) fail("commit not pending while a layer arrives");
+  if (!status[STATUS_COMMIT_PENDING]) fail("commit carried out while the layer arrives");
   wait_stream_drained();
+  last_beat = longint'(u_src.accepted_cycle[u_src.accepted_cycle.size()-1]);
+  do reg_read(ADDR_STATUS, status); while (status[STATUS_COMMIT_PENDING] && cycle < last_beat + 100);
+  if (cycle > last_beat + 24 + 8)
+    fail($sformatf("commit carried out %0d cycles after the layer's last beat", cycle - last_beat));
   u_src.gap_percent = 0;
   push_shot(51);
   push_grid_layer(2, 200, 40, costly, 2, 4);
@@ -362,14 +375,12 @@ task automatic test_commit_mid_layer();
   push_shot(52);
   push_grid_layer(3, 20, 2, pool, 2, 1);
   finish_path();
-  reg_read(ADDR_STATUS, status);
-  if (status[STATUS_COMMIT_PENDING]) fail("commit still pending");
-  if (starts_seen.size() < 1) fail("layer arriving at the commit was not played");
   begin
     logic [31:0] counter;
     reg_read(ADDR_CNT_ABORTED, counter);
     check_value("ABORTED under the new budget", counter, 1);
   end
+  if (starts_seen.size() != 2) fail($sformatf("%0d layers started, expected 2", starts_seen.size()));
 endtask
 
 // reset
@@ -951,6 +962,432 @@ task automatic test_random(input int layer_total, input bit tight_budget = 1'b0)
   finish_path(2_000_000);
 endtask
 
+// underrun
+
+task automatic wait_for_ends(input int count, input int limit = 20000);
+  longint begin_cycle;
+  begin_cycle = cycle;
+  while (ends_seen.size() < count && cycle - begin_cycle < limit) @(posedge clk);
+  if (ends_seen.size() < count) fail($sformatf("only %0d layers ended", ends_seen.size()));
+endtask
+
+// a layer whose last beat is held back past the end of the layer ahead
+task automatic push_starved_pair(input int tag, input int pool[$], input int hold_cycles);
+  push_grid_layer(tag, 120, 8, pool, 2, 10);
+  push_grid_layer(tag + 1, 40, 6, pool, 2, 4);
+  u_src.delay_last(hold_cycles);
+endtask
+
+task automatic check_underrun_count(input int expected);
+  logic [31:0] counter;
+  wait_cycles(8);
+  reg_read(ADDR_CNT_UNDERRUN, counter);
+  check_value("UNDERRUN", counter, expected);
+endtask
+
+task automatic test_underrun();
+  int pool[$];
+  int latency;
+  int started;
+  logic [31:0] status;
+  clean_start();
+  start_log_drain();
+  expect_trip = 1'b1;
+  expect_all_admitted = 1'b0;
+  reg_write(ADDR_IRQ_ENABLE, 32'h1 << IRQ_UNDERRUN);
+  pool = '{2, 35, 58};
+
+  // the next layer's last beat arrives after the end: one underrun, and the interrupt
+  push_shot(1);
+  push_starved_pair(1, pool, 400);
+  wait_for_ends(1);
+  wait_cycles(4);
+  check_underrun_count(1);
+  reg_read(ADDR_IRQ_STATUS, status);
+  if (!status[IRQ_UNDERRUN]) fail("IRQ_STATUS.UNDERRUN clear after an underrun");
+  if (irq !== 1'b1) fail("irq low with UNDERRUN set and enabled");
+  wait_for_ends(2);
+  check_underrun_count(1);
+  reg_write(ADDR_IRQ_STATUS, 32'h1 << IRQ_UNDERRUN);
+  wait_cycles(2);
+  if (irq !== 1'b0) fail("irq high after UNDERRUN cleared");
+
+  // the next layer decided in time, and an end with nothing queued: no underrun
+  push_shot(2);
+  push_grid_layer(3, 200, 8, pool, 2, 20);
+  push_grid_layer(4, 40, 6, pool, 2, 4);
+  wait_for_ends(4);
+  wait_cycles(100);
+  check_underrun_count(1);
+
+  // a discarded layer between them takes no time, so the layer after it waits
+  push_shot(3);
+  push_grid_layer(5, 120, 8, pool, 2, 10);
+  u_src.push(beat_layer(6, 0), 1'b1);
+  push_shot(4);
+  push_grid_layer(7, 40, 6, pool, 2, 4);
+  u_src.delay_last(400);
+  wait_for_ends(6);
+  check_underrun_count(2);
+  reg_read(ADDR_IRQ_STATUS, status);
+  if (!status[IRQ_UNDERRUN]) fail("IRQ_STATUS.UNDERRUN not set again");
+
+  // six discarded layers between them take no time either
+  push_shot(7);
+  push_grid_layer(13, 120, 8, pool, 2, 10);
+  for (int i = 0; i < 6; i++) begin
+    u_src.push(beat_layer(14 + i, 0), 1'b1);
+    push_shot(8 + i);
+  end
+  push_grid_layer(20, 40, 6, pool, 2, 4);
+  u_src.delay_last(400);
+  wait_for_ends(8);
+  check_underrun_count(3);
+
+  // a layer stopped by a trip while the next one starves: no underrun at a stop
+  push_shot(5);
+  push_starved_pair(8, pool, 600);
+  wait_for_starts(9);
+  wait_cycles(30);
+  measure_trip(0, latency);
+  release_trip(0);
+  wait_idle();
+  check_underrun_count(3);
+
+  // two starved layers in a row count once each
+  push_shot(6);
+  push_starved_pair(10, pool, 400);
+  push_grid_layer(12, 40, 6, pool, 2, 4);
+  u_src.delay_last(300);
+  wait_idle();
+  check_underrun_count(5);
+
+  // layers flushed behind the running one, then a starved layer of the next shot
+  started = starts_seen.size();
+  push_shot(20);
+  push_grid_layer(21, 300, 8, pool, 2, 30);
+  push_grid_layer(22, 40, 6, pool, 2, 4);
+  push_grid_layer(23, 40, 6, pool, 2, 4);
+  wait_for_starts(started + 1);
+  wait_cycles(100);
+  flush_schedule();
+  push_shot(21);
+  push_grid_layer(24, 40, 6, pool, 2, 4);
+  u_src.delay_last(400);
+  wait_idle();
+  check_underrun_count(6);
+
+  // a shot aborted for its budget behind the running layer, then a starved layer of the next shot
+  set_coef(0, 0, 18'h3FFFF);
+  reg_write(ADDR_DEFER_MAX, 32'd1);
+  reg_write(ADDR_COOLDOWN, 32'd16);
+  set_budget(0, 48'd100000);
+  commit();
+  expect_budget_abort(30, 26);
+  push_shot(30);
+  push_grid_layer(25, 400, 8, pool, 2, 40);
+  push_grid_layer(26, 30, 4, '{0}, 1, 4);
+  push_grid_layer(27, 40, 6, pool, 2, 4);
+  push_grid_layer(28, 40, 6, pool, 2, 4);
+  push_shot(31);
+  push_grid_layer(29, 40, 6, pool, 2, 4);
+  u_src.delay_last(600);
+  finish_path();
+  if (underrun_min != underrun_max) fail("underrun prediction not exact in a directed case");
+  check_underrun_count(underrun_min);
+  if (underrun_min != 7) fail($sformatf("%0d underruns predicted, the schedule makes 7", underrun_min));
+endtask
+
+// random schedules with every disturbance
+
+int mixed_tag = 0;
+int mixed_shot = 0;
+int mixed_pool[$];
+bit mixed_running = 1'b0;
+bit mixed_disturbing = 1'b0;
+bit mixed_tight = 1'b0;
+bit mixed_trace = 1'b0;
+int mixed_trips = 0;
+int mixed_lead_min = RESET_LEAD;
+
+// every layer gets its own tag, so the reference knows each record
+function automatic int mixed_next_tag();
+  mixed_tag = mixed_tag % 60000 + 1;
+  return mixed_tag;
+endfunction
+
+task automatic push_mixed_error(input int pool[$]);
+  int tag;
+  tag = mixed_next_tag();
+  case ($urandom % 11)
+    0: begin
+      u_src.push(beat_layer(tag, 30), 1'b0);
+      u_src.push(beat_pulse(pool[0], 1, 100, 1, 5), 1'b0);
+      u_src.push(beat_pulse(pool[1], 1, 100, 1, 3), 1'b1);
+    end
+    1: begin
+      u_src.push(beat_layer(tag, 30), 1'b0);
+      for (int i = 0; i < 5; i++) u_src.push(beat_pulse(8 * i + 1, 1, 100, 1, 4), i == 4);
+    end
+    2: begin
+      u_src.push(beat_layer(tag, 30), 1'b0);
+      u_src.push(beat_pulse(pool[0], 1, 100, 2, 0), 1'b0);
+      u_src.push(beat_pulse(pool[1], 1, 100, 0, 1), 1'b1);
+    end
+    3: begin
+      u_src.push(beat_layer(tag, 10), 1'b0);
+      u_src.push(beat_pulse(pool[0], 1, 100, 6, 5), 1'b1);
+    end
+    4: begin
+      u_src.push(beat_layer(tag, 30), 1'b0);
+      u_src.push(beat_pulse(pool[0], 1, 100, 5, 0), 1'b0);
+      u_src.push(beat_pulse(pool[0], 1, 100, 2, 4), 1'b1);
+    end
+    5: u_src.push(beat_layer(tag, 0), 1'b1);
+    6: u_src.push(beat_layer(tag, 10) | 64'h0000_0100_0000_0000, 1'b1);
+    7: begin
+      u_src.push(beat_layer(tag, 30), 1'b0);
+      u_src.push(beat_pulse(pool[0], 1, 100, 1, 0), 1'b0);
+      u_src.push(beat_layer(mixed_next_tag(), 10), 1'b1);
+    end
+    8: begin
+      u_src.push(beat_layer(tag, 30), 1'b0);
+      u_src.push(beat_pulse(pool[0], 1, 100, 1, 0), 1'b0);
+      u_src.push(64'hC000_0000_0000_0000 | 64'($urandom), 1'b0);
+    end
+    9: u_src.push(beat_pulse(pool[0], 0, 1, 1, 0), 1'b1);
+    default: u_src.push(beat_shot(mixed_shot) | 64'h0000_0000_0010_0000, 1'b0);
+  endcase
+endtask
+
+task automatic push_mixed_layer(input int pool[$]);
+  int tag;
+  int shape;
+  tag = mixed_next_tag();
+  shape = $urandom % 100;
+  if (shape < 8) push_empty_layer(tag, 1 + $urandom % 40);
+  else if (shape < 14) push_grid_layer(tag, 1, $urandom % 5, pool, 4, 1);
+  else if (shape < 18) push_grid_layer(tag, 256 + $urandom % 64, 256, pool, 4, 1);
+  else push_random_layer(tag, 10 + $urandom % 200, $urandom % 64, pool);
+
+  // a late last beat leaves the layer without a decision when the one ahead ends
+  if ($urandom % 100 < 5) u_src.delay_last(100 + $urandom % 500);
+endtask
+
+task automatic mixed_stream(input int layer_total);
+  int layers;
+  layers = 0;
+  pick_channels(mixed_pool, 4 + $urandom % 12);
+  while (layers < layer_total && mixed_running) begin
+    if (u_src.queued() > 96) begin
+      @(posedge clk);
+      continue;
+    end
+    mixed_shot++;
+    push_shot(mixed_shot);
+    for (int k = 1 + $urandom % 6; k > 0 && layers < layer_total; k--) begin
+      push_mixed_layer(mixed_pool);
+      layers++;
+      if ($urandom % 100 < 4) begin
+        push_mixed_error(mixed_pool);
+        break;
+      end
+    end
+    if ($urandom % 8 == 0) pick_channels(mixed_pool, 4 + $urandom % 12);
+  end
+endtask
+
+// estimate and decision groups, committed together
+task automatic mixed_settings(input bit all_channels);
+  logic [5:0] shifts[4];
+  for (int s = 0; s < 4; s++) begin
+    if (all_channels) for (int c = 0; c < 64; c++) set_coef(s, c, 18'($urandom));
+    else for (int k = 0; k < 4; k++) set_coef(s, $urandom % 64, 18'($urandom));
+    shifts[s] = 6'(mixed_tight ? 26 + $urandom % 3 : 20 + $urandom % 8);
+    for (int k = 0; k < 3; k++) set_bias(s, k, 16'($urandom % 2048));
+    reg_write(stage_addr(s, OFS_C1), 32'h1000_0000 + ($urandom % (1 << 29)));
+    if (s >= 2) reg_write(stage_addr(s, OFS_C2), 32'h0800_0000 + ($urandom % (1 << 28)));
+    set_budget(s, mixed_tight ? (48'd1 << 27) + 48'($urandom % (1 << 29)) : E_MAX);
+  end
+  set_shift(shifts);
+  reg_write(ADDR_DEFER_MAX, mixed_tight ? 1 + $urandom % 4 : 32'd255);
+  reg_write(ADDR_COOLDOWN, 16 + $urandom % 300);
+  if ($urandom % 4 == 0) begin
+    int lead;
+    lead = 16 + $urandom % 112;
+    reg_write(ADDR_LEAD, lead);
+    mpc_ref_pkg::lead = 16'(lead);
+    if (lead < mixed_lead_min) mixed_lead_min = lead;
+    u_gen.lead = mixed_lead_min;
+  end
+endtask
+
+task automatic mixed_commit(input bit all_channels = 1'b0);
+  mixed_settings(all_channels);
+  if (mixed_trace) word_commit();
+  else commit();
+endtask
+
+// a trip from one source, held a while, with a clear that comes too early now and then
+task automatic mixed_trip(input int source);
+  longint seen;
+  int waited;
+  if (source == 2) u_plant.inject_sample(2'($urandom % 4), 16'hFFFF);
+  else u_supply.assert_flag(source, seen);
+  waited = 0;
+  while (gen_drive_en[0] === 1'b1 && waited < 40) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (gen_drive_en[0] === 1'b1) fail($sformatf("no trip from source %0d", source));
+  wait_cycles(10 + $urandom % 300);
+  if ($urandom % 4 == 0) reg_write(ADDR_TRIP_CTRL, 32'h107);
+  if (source == 2) begin
+    for (int s = 0; s < 4; s++) u_plant.inject_sample(2'(s), 16'h0);
+    wait_cycles(8);
+  end else begin
+    u_supply.deassert_flag(source);
+    wait_cycles(4);
+  end
+  reg_write(ADDR_TRIP_CTRL, 32'h107);
+  wait_cycles(2);
+  if (gen_drive_en !== '1) fail("drive not restored after the clear");
+endtask
+
+task automatic mixed_disturb(input int first_commit = -1);
+  mixed_disturbing = 1'b1;
+  if (first_commit >= 0) begin
+    wait_cycles(first_commit);
+    mixed_commit(1'b1);
+  end
+  while (mixed_running) begin
+    int pause;
+    pause = 100 + $urandom % 1200;
+    while (pause > 0 && mixed_running) begin
+      @(posedge clk);
+      pause--;
+    end
+    if (!mixed_running) break;
+    case ($urandom % 10)
+      0, 1: flush_schedule();
+      2, 3: begin
+        mixed_trip(mixed_trips % 3);
+        mixed_trips++;
+      end
+      4, 5: mixed_commit();
+      6: begin
+        set_enable(1'b0);
+        wait_cycles(20 + $urandom % 400);
+        set_enable(1'b1);
+      end
+      7: u_src.gap_percent = $urandom % 70;
+      8: begin
+        u_src.hold = 1'b1;
+        wait_cycles(20 + $urandom % 600);
+        u_src.hold = 1'b0;
+      end
+      default: u_apb.gap_percent = $urandom % 60;
+    endcase
+  end
+  u_src.hold = 1'b0;
+  mixed_disturbing = 1'b0;
+endtask
+
+task automatic mixed_phase(input int layer_total, input int first_commit = -1);
+  mixed_running = 1'b1;
+  fork
+    begin
+      mixed_stream(layer_total);
+      wait_stream_drained(2_000_000);
+      mixed_running = 1'b0;
+    end
+    mixed_disturb(first_commit);
+  join
+endtask
+
+// layers in each of the three parts, +MIXED_LAYERS=n for longer runs
+function automatic int mixed_layers();
+  int count;
+  if (!$value$plusargs("MIXED_LAYERS=%d", count)) count = 150;
+  return count;
+endfunction
+
+task automatic test_random_mixed(input int layer_total);
+  longint cut;
+  logic [31:0] data;
+  bit err;
+  watchdog_limit = cycle + 200 * layer_total * 10 + 2_000_000;
+  mixed_tag = int'(seed % 1000) * 50;
+
+  // budgets that defer and abort, with the decisions checked against the word model
+  word_begin("random_mixed");
+  decisions_from_trace = 1'b1;
+  expect_trip = 1'b1;
+  expect_all_admitted = 1'b0;
+  mixed_trace = 1'b1;
+  mixed_tight = 1'b1;
+  mixed_lead_min = RESET_LEAD;
+  mixed_commit(1'b1);
+  u_src.gap_percent = $urandom % 50;
+  mixed_phase(layer_total);
+  word_finish(1_000_000);
+  run_path_check();
+
+  // open budgets and a reset in mid-traffic, with an APB transfer waiting through it
+  mpc_ref_pkg::desc_base = (mpc_ref_pkg::desc_base + mpc_ref_pkg::header_count) % 8;
+  clear_observations();
+  expect_trip = 1'b1;
+  expect_all_admitted = 1'b0;
+  mixed_trace = 1'b0;
+  mixed_tight = 1'b0;
+  start_log_drain(16);
+  for (int s = 0; s < 4; s++) set_budget(s, E_MAX);
+  commit();
+  mixed_running = 1'b1;
+  fork
+    mixed_stream(layer_total);
+    mixed_disturb(0);
+    begin
+      wait_cycles(2000 + $urandom % 20000);
+      mixed_running = 1'b0;
+    end
+  join
+  wait (!mixed_disturbing);
+  stop_log_drain();
+  wait_cycles($urandom % 100);
+  #($urandom % 2000 * 1ps);
+  rst_n = 1'b0;
+  cut = longint'(cycle);
+  run_path_check(cut);
+  clear_observations();
+  mpc_ref_pkg::reset_settings();
+  mixed_lead_min = RESET_LEAD;
+  u_gen.lead = RESET_LEAD;
+  u_apb.gap_percent = 0;
+  expect_trip = 1'b1;
+  expect_all_admitted = 1'b0;
+  fork
+    begin
+      u_apb.apb_read(ADDR_ID, data, err);
+      check_value("ID read across the reset", data, ID_VALUE);
+    end
+  join_none
+  wait_cycles(2 + $urandom % 4);
+  @(negedge clk);
+  rst_n = 1'b1;
+
+  // traffic from the first cycle after reset, under the reset settings until the first commit
+  start_log_drain(16);
+  mixed_phase(layer_total, 200 + $urandom % 2000);
+  finish_path(1_000_000);
+endtask
+
+// tests added later share one process, so the others keep their random streams
+task automatic test_later(input string name);
+  if (name == "underrun") test_underrun();
+  else test_random_mixed(mixed_layers());
+endtask
+
 // each test runs in a process of its own, which keeps every compiled process small
 string path_request = "";
 bit    path_claimed = 1'b0;
@@ -996,6 +1433,7 @@ bit    path_done = 1'b0;
 `MPC_PATH_TEST(path_request == "trip_rewake", test_trip_rewake())
 `MPC_PATH_TEST(path_request == "random", test_random(400))
 `MPC_PATH_TEST(path_request == "random_budget", test_random(300, 1'b1))
+`MPC_PATH_TEST(path_request == "random_mixed" || path_request == "underrun", test_later(path_request))
 
 `undef MPC_PATH_TEST
 

@@ -1,22 +1,43 @@
 `include "word_trace.svh"
 
+// pulse energy of the layers so far, which is M once they have ended, and the bias estimates
+// that O still holds
 logic [47:0] word_total[4];
+logic [47:0] word_held[4];
 
 function automatic void word_add_total(input word_pulse_t pulses[$]);
   for (int s = 0; s < 4; s++)
     word_total[s] = mpc_ref_pkg::add48(word_total[s], word_layer_energy(s, pulses));
 endfunction
 
-// budgets exactly at the running total plus this layer, one less on the stages in under
+function automatic void word_add_held(input word_pulse_t pulses[$], input int length);
+  for (int s = 0; s < 4; s++)
+    word_held[s] = mpc_ref_pkg::add48(word_held[s], word_layer_bias(s, pulses, length));
+endfunction
+
+function automatic logic [47:0] word_fit(input int stage, input word_pulse_t pulses[$],
+                                         input int length);
+  return mpc_ref_pkg::add48(mpc_ref_pkg::add48(word_total[stage], word_held[stage]),
+                            mpc_ref_pkg::add48(word_layer_energy(stage, pulses),
+                                               word_layer_bias(stage, pulses, length)));
+endfunction
+
+// budgets exactly at what is owed plus this layer, one less on the stages in under
 task automatic word_fit_budget(input word_pulse_t pulses[$], input logic [3:0] under,
-                               input logic [3:0] open_stages = 4'h0);
+                               input logic [3:0] open_stages = 4'h0, input int length = 40);
   logic [47:0] budget[4];
   for (int s = 0; s < 4; s++) begin
-    budget[s] = mpc_ref_pkg::add48(word_total[s], word_layer_energy(s, pulses));
+    budget[s] = word_fit(s, pulses, length);
     if (under[s]) budget[s] = budget[s] - 48'd1;
     if (open_stages[s]) budget[s] = E_MAX;
   end
   word_set_budget(budget);
+endtask
+
+task automatic word_settle();
+  wait_idle();
+  word_wait_owed_clear();
+  word_held = '{default: '0};
 endtask
 
 task automatic word_wait_counter(input logic [11:0] addr, input int value, input int limit = 20000);
@@ -125,10 +146,7 @@ task automatic test_word_random_energy();
   word_finish(400000);
 endtask
 
-// decisions against the float projection under tight budgets
-task automatic test_word_random_admission();
-  watchdog_limit = 2_000_000;
-  word_begin("word_random_admission");
+task automatic word_admission_setup();
   for (int s = 0; s < 4; s++) begin
     for (int c = 0; c < 64; c++) set_coef(s, c, 18'((1 << 16) + $urandom % (3 << 16)));
     for (int k = 0; k < 3; k++) set_bias(s, k, 16'($urandom % 256));
@@ -138,8 +156,40 @@ task automatic test_word_random_admission();
   word_set_shifts(28, 29, 30, 31);
   word_admission_budgets();
   word_commit();
+endtask
+
+// decisions against the float projection under tight budgets
+task automatic test_word_random_admission();
+  watchdog_limit = 2_000_000;
+  word_begin("word_random_admission");
+  word_admission_setup();
   u_plant.interval = 29;
   word_random_schedule(300_000, 50_000, 1'b1, 24, 1'b1);
+  word_finish(400000);
+endtask
+
+// the same decisions through a reset in mid-traffic, with the trace kept open across it
+task automatic test_word_reset_traffic();
+  watchdog_limit = 2_000_000;
+  word_begin("word_reset_traffic");
+  word_admission_setup();
+  u_plant.interval = 29;
+  word_random_schedule(20_000 + $urandom % 20_000, 64'd1 << 40, 1'b1, 24);
+  stop_log_drain();
+  wait_cycles($urandom % 100);
+  @(posedge clk);
+  #(0.3);
+  rst_n = 1'b0;
+  wait_cycles(2 + $urandom % 4);
+  @(negedge clk);
+  rst_n = 1'b1;
+  wait (in_reset == 1'b0);
+
+  // queued beats reach the block from the first cycle after the reset
+  start_log_drain(16);
+  reg_write(ADDR_IRQ_ENABLE, 32'h1 << IRQ_COMMIT_DONE);
+  word_admission_setup();
+  word_random_schedule(60_000, 20_000, 1'b1, 24, 1'b1);
   word_finish(400000);
 endtask
 
@@ -209,13 +259,14 @@ task automatic test_word_budget_exact();
   word_begin("word_budget_exact");
   word_quiet_setup(channels, 1);
   word_total = '{default: '0};
+  word_held = '{default: '0};
 
   word_make_layer(pulses, channels);
   word_fit_budget(pulses, 4'h0);
   word_commit();
   push_shot(1);
   word_push_layer(1, 40, pulses);
-  wait_idle();
+  word_settle();
   word_add_total(pulses);
 
   for (int stage = 0; stage < 4; stage++) begin
@@ -227,7 +278,7 @@ task automatic test_word_budget_exact();
     word_wait_counter(ADDR_CNT_DEFERRED, stage + 1);
     word_fit_budget(pulses, 4'h0);
     word_commit();
-    wait_idle();
+    word_settle();
     word_add_total(pulses);
   end
 
@@ -278,7 +329,27 @@ task automatic test_word_full_scale();
   word_check_counters(0, 0, 17);
 endtask
 
-// budget written in mid-layer before and after COMMIT
+// a budget committed while a layer arrives reaches that layer's first decision, and one written
+// after the decision group was copied waits in the shadow for the next commit
+task automatic word_open_layer_commit(input int shot, input word_pulse_t pulses[$],
+                                      input bit write_first, input logic [47:0] budget[4]);
+  logic [31:0] status;
+  push_shot(shot);
+  word_push_layer(1, 40, pulses, 0, 1);
+  wait_stream_drained();
+  wait_cycles(20);
+  if (write_first) word_set_budget(budget);
+  word_commit_request();
+  wait_cycles(20);
+  reg_read(ADDR_STATUS, status);
+  if (!status[STATUS_COMMIT_PENDING])
+    fail("commit carried out before the open layer's last beat");
+  if (!write_first) word_set_budget(budget);
+  word_push_layer(1, 40, pulses, 1);
+  word_commit_wait();
+  word_settle();
+endtask
+
 task automatic test_word_budget_mid_layer();
   int channels[$];
   word_pulse_t pulses[$];
@@ -287,39 +358,33 @@ task automatic test_word_budget_mid_layer();
   word_begin("word_budget_mid_layer");
   word_quiet_setup(channels, 0);
   word_total = '{default: '0};
+  word_held = '{default: '0};
 
-  for (int order = 0; order < 2; order++) begin
-    word_make_layer(pulses, channels);
-    word_fit_budget(pulses, 4'h0);
-    word_commit();
-    push_shot(2 * order + 1);
-    word_push_layer(1, 40, pulses, 0, 1);
-    wait_stream_drained();
-    wait_cycles(20);
+  // committed in mid-layer, so stage 0 aborts the layer itself
+  word_make_layer(pulses, channels);
+  for (int s = 0; s < 4; s++) low[s] = E_MAX;
+  low[0] = word_fit(0, pulses, 40) - 48'd1;
+  word_open_layer_commit(1, pulses, 1'b1, low);
 
-    // only stage 0 is tightened, so the abort mask shows which value the copy took
-    for (int s = 0; s < 4; s++) low[s] = E_MAX;
-    low[0] = mpc_ref_pkg::add48(word_total[0], word_layer_energy(0, pulses)) - 48'd1;
-    if (order == 0) begin
-      word_set_budget(low);
-      word_commit_request();
-    end else begin
-      word_commit_request();
-      word_set_budget(low);
-    end
-    wait_cycles(20);
-    word_push_layer(1, 40, pulses, 1);
-    word_commit_wait();
-    wait_idle();
-    word_add_total(pulses);
+  // written while the commit is pending, so the write is refused and the layer is admitted
+  word_set_all_budgets(E_MAX);
+  word_commit();
+  word_make_layer(pulses, channels);
+  low[0] = word_fit(0, pulses, 40) - 48'd1;
+  word_open_layer_commit(2, pulses, 1'b0, low);
+  word_add_total(pulses);
+  reg_check(stage_addr(0, OFS_BUDGET_LO), E_MAX[31:0]);
 
-    word_make_layer(pulses, channels);
-    push_shot(2 * order + 2);
-    word_push_layer(1, 40, pulses);
-    wait_idle();
-  end
+  // written again with no commit pending, the next commit takes it, and the same channels over
+  // the same length need more than it
+  word_set_budget(low);
+  reg_check(stage_addr(0, OFS_BUDGET_LO), low[0][31:0]);
+  word_commit();
+  word_make_layer(pulses, channels);
+  push_shot(3);
+  word_push_layer(1, 40, pulses);
   word_finish();
-  word_check_counters(2, 0, 2);
+  word_check_counters(1, 0, 2);
   word_check_masks(LOG_KIND_ABORT, {4'h1, 4'h1});
 endtask
 
@@ -332,6 +397,7 @@ task automatic test_word_defer_abort();
   reg_write(ADDR_COOLDOWN, 32'd100);
   word_quiet_setup(channels, 3);
   word_total = '{default: '0};
+  word_held = '{default: '0};
   word_make_layer(pulses, channels);
   word_fit_budget(pulses, 4'hF);
   word_commit();
@@ -343,10 +409,12 @@ task automatic test_word_defer_abort();
   word_check_masks(LOG_KIND_ABORT, {4'hF});
 endtask
 
-// commits landing at every phase of the thermal window
+// commits landing at every phase of the thermal window, some with a layer held open so that
+// windows close between the copies of the two groups
 task automatic test_word_commit_mid_window();
   int phases[$];
   int pool[$];
+  word_pulse_t pulses[$];
   watchdog_limit = 2_000_000;
   phases = {0, 1, 2, 5, 7, 8, 9, 16, 27, 28, 29, 30, 31, 45, 58, 60, 61, 62, 63};
   word_begin("word_commit_mid_window");
@@ -358,10 +426,22 @@ task automatic test_word_commit_mid_window();
     push_shot(i + 1);
     pick_channels(pool, 6);
     for (int tag = 1; tag <= 3; tag++) push_random_layer(tag, 60 + $urandom % 100, 12, pool, 8);
-    if (i % 2 == 0) wait_stream_drained();
-    word_random_thermal();
-    word_wait_phase(phases[i]);
-    word_commit();
+    if (i % 3 == 1) begin
+      word_make_layer(pulses, pool);
+      word_push_layer(4, 80, pulses, 0, 2);
+      wait_stream_drained();
+      word_random_thermal();
+      word_wait_phase(phases[i]);
+      word_commit_request();
+      wait_cycles(130 + $urandom % 64);
+      word_push_layer(4, 80, pulses, 2);
+      word_commit_wait();
+    end else begin
+      if (i % 2 == 0) wait_stream_drained();
+      word_random_thermal();
+      word_wait_phase(phases[i]);
+      word_commit();
+    end
     wait_cycles(100 + $urandom % 64);
   end
   word_finish();
@@ -376,6 +456,7 @@ task automatic test_word_decide_while_running();
   word_pulse_t second[$];
   int admitted;
   int aborted;
+  longint first_end;
   logic [3:0] under;
   logic [3:0] masks[$];
   first_channels = {1, 2, 35};
@@ -385,6 +466,7 @@ task automatic test_word_decide_while_running();
   word_begin("word_decide_while_running");
   word_quiet_setup(all_channels, 0);
   word_total = '{default: '0};
+  word_held = '{default: '0};
   admitted = 0;
   aborted = 0;
   for (int step = 0; step < 48; step++) begin
@@ -392,14 +474,15 @@ task automatic test_word_decide_while_running();
     word_make_layer(second, second_channels);
     under = (step % 3 == 2) ? 4'(1 << (step % 4)) : 4'h0;
     word_add_total(first);
-    word_fit_budget(second, under);
+    word_add_held(first, 24);
+    word_fit_budget(second, under, 4'h0, 24);
     word_commit();
     push_shot(100 + step);
     word_push_layer(1, 24, first);
     word_wait_admits(admitted + 1);
-    wait_cycles(3 * step);
+    wait_cycles(2 * step);
     word_push_layer(2, 24, second);
-    wait_idle();
+    word_settle();
     admitted++;
     if (under == 4'h0) begin
       word_add_total(second);
@@ -411,13 +494,21 @@ task automatic test_word_decide_while_running();
     if (word_admit_cycles.size() != admitted)
       fail($sformatf("step %0d: %0d admits, expected %0d", step, word_admit_cycles.size(),
                      admitted));
+
+    // the budget counts the first layer's bias estimate, which O holds for two windows after
+    // its end, so the second must be complete well inside them
+    first_end = word_end_cycles[word_end_cycles.size() - (under == 4'h0 ? 2 : 1)];
+    if (word_last_cycles[word_last_cycles.size() - 1] > first_end + 20)
+      fail($sformatf("step %0d: second layer complete %0d cycles after the first ended", step,
+                     word_last_cycles[word_last_cycles.size() - 1] - first_end));
   end
   word_finish();
   word_check_counters(admitted, 0, aborted);
   word_check_masks(LOG_KIND_ABORT, masks);
 endtask
 
-// a trip aborts the shot with admitted layers queued, then O is empty again
+// a trip aborts the shot with admitted layers queued, then O is empty again once the bias
+// estimates of the discarded layers have been released
 task automatic test_word_trip_owed();
   int channels[$];
   int pair[$];
@@ -429,6 +520,7 @@ task automatic test_word_trip_owed();
   word_begin("word_trip_owed");
   word_quiet_setup(channels, 0);
   word_total = '{default: '0};
+  word_held = '{default: '0};
   expect_trip = 1'b1;
 
   push_shot(1);
@@ -445,7 +537,7 @@ task automatic test_word_trip_owed();
   u_supply.deassert_droop();
   wait_cycles(10);
   reg_write(ADDR_TRIP_CTRL, 32'h107);
-  wait_idle();
+  word_settle();
   if (word_start_cycles.size() != 1)
     fail($sformatf("%0d layers started around the trip, expected 1", word_start_cycles.size()));
   word_add_total(layers[0]);
@@ -453,11 +545,11 @@ task automatic test_word_trip_owed();
   for (int under = 0; under < 2; under++) begin
     pair = {channels[4], channels[5]};
     word_make_layer(pulses, pair);
-    word_fit_budget(pulses, under ? 4'hF : 4'h0);
+    word_fit_budget(pulses, under ? 4'hF : 4'h0, 4'h0, 50);
     word_commit();
     push_shot(2 + under);
     word_push_layer(1, 50, pulses);
-    wait_idle();
+    word_settle();
     if (!under) word_add_total(pulses);
   end
   word_finish();
@@ -496,13 +588,15 @@ task automatic test_word_late_pulses();
   word_finish();
 endtask
 
-// the running layer's owed bias shrinks as its windows are deposited
+// the running layer's owed bias shrinks as its windows are deposited, so a layer behind it lands
+// exactly on the budget
 task automatic test_word_bias_running();
   word_pulse_t first[$];
   word_pulse_t second[$];
-  logic [47:0] owed;
+  logic [47:0] budget[4];
   watchdog_limit = 2_000_000;
   word_begin("word_bias_running");
+  word_trace_option("invariant", 1);
   for (int s = 0; s < 4; s++) begin
     set_bias(s, 0, 16'd4096);
     set_bias(s, 1, 16'd0);
@@ -514,14 +608,19 @@ task automatic test_word_bias_running();
   for (int i = 0; i < 4; i++) first.push_back(word_pulse(i, 1000, 10, 29990));
   second.push_back(word_pulse(4, 1000, 5, 0));
 
-  // estimates of 16 energy units a cycle for each XY generator
-  owed = 48'd1928832 + 48'd2368 + 48'd200000;
-  word_set_all_budgets(owed);
+  // 16 energy units a cycle for each awake XY generator, G of 1929304 and 2372
+  for (int s = 0; s < 4; s++)
+    budget[s] = word_layer_bias(s, first, 30000) + word_layer_bias(s, second, 10);
+  check_value("bias estimates", budget[0], 48'd1929304 + 48'd2372);
+  word_set_budget(budget);
   word_commit();
   push_shot(1);
   word_push_layer(1, 30000, first);
   while (word_start_cycles.size() == 0) @(posedge clk);
   wait_cycles(20000);
+
+  // decided away from the cycles in which a bias_w is in D and not yet taken from O
+  word_wait_phase(12);
   push_shot(2);
   word_push_layer(1, 10, second);
   wait_idle(100000);
@@ -530,6 +629,7 @@ task automatic test_word_bias_running();
                    word_admit_cycles.size()));
   else if (word_admit_cycles[1] > word_end_cycles[0])
     fail("layer behind the long one admitted only after it ended");
+  word_check_settled(budget);
   word_finish(100000);
   word_check_counters(2, 0, 0);
 endtask
@@ -544,11 +644,12 @@ task automatic test_word_cooldown_publish();
   word_begin("word_cooldown_publish");
   word_quiet_setup(channels, 0);
   word_total = '{default: '0};
+  word_held = '{default: '0};
   for (int part = 0; part < 2; part++) begin
     reg_write(ADDR_COOLDOWN, cooldowns[part]);
     reg_write(ADDR_DEFER_MAX, part == 0 ? 5 : 3);
     word_make_layer(pulses, channels);
-    word_fit_budget(pulses, 4'h5);
+    word_fit_budget(pulses, 4'h5, 4'h0, 30);
     word_commit();
     push_shot(part + 1);
     word_push_layer(1, 30, pulses);
@@ -672,6 +773,226 @@ task automatic test_word_bias_once();
   word_finish();
 endtask
 
+// bias per awake generator that is not a multiple of an LSB, no heat decay and no trim
+task automatic word_edge_setup(input int channels[$], input int lead, input int defer_max,
+                               input int cooldown);
+  for (int s = 0; s < 4; s++) begin
+    foreach (channels[i]) set_coef(s, channels[i], 18'(1 + $urandom % 200000));
+    set_bias(s, 0, 16'(7001 + 97 * s));
+    set_bias(s, 1, 16'(5003 + 61 * s));
+    set_bias(s, 2, 16'(301 + 33 * s));
+    word_set_thermal(s, 32'd0, 32'd0);
+  end
+  word_set_shifts(24, 26, 28, 30);
+  set_lead(16'(lead));
+  reg_write(ADDR_DEFER_MAX, defer_max);
+  reg_write(ADDR_COOLDOWN, cooldown);
+  word_commit();
+endtask
+
+// budgets on the running sum of E + G, exact on some stages and one LSB above on the others
+task automatic word_edge_budget(input word_pulse_t pulses[$], input int length, input int step,
+                                output logic [47:0] budget[4]);
+  for (int s = 0; s < 4; s++) begin
+    word_total[s] = mpc_ref_pkg::add48(word_total[s], word_layer_energy(s, pulses));
+    word_held[s] = mpc_ref_pkg::add48(word_held[s], word_layer_bias(s, pulses, length));
+    budget[s] = mpc_ref_pkg::add48(word_total[s], word_held[s]) + 48'((step + s) % 2);
+  end
+  word_set_budget(budget);
+  word_commit();
+endtask
+
+// three layers of 16 sleeping generators queued behind a running layer, each admitted on a
+// budget edge, so their wake windows overlap and M accumulates every deposit
+task automatic test_word_wake_overlap_edge();
+  int groups[4][$];
+  int all_channels[$];
+  int lengths[4];
+  word_pulse_t layers[4][$];
+  logic [47:0] budget[4];
+  watchdog_limit = 2_000_000;
+  groups[0] = {56, 57, 58, 59};
+  for (int c = 0; c < 16; c++) begin
+    groups[1].push_back(c);
+    groups[2].push_back(16 + c);
+    groups[3].push_back(32 + c);
+  end
+  lengths = '{2500, 40, 40, 40};
+  foreach (groups[k]) all_channels = {all_channels, groups[k]};
+  word_begin("word_wake_overlap_edge");
+  word_trace_option("invariant", 1);
+  word_edge_setup(all_channels, 200, 0, 256);
+  word_total = '{default: '0};
+  word_held = '{default: '0};
+
+  push_shot(1);
+  for (int k = 0; k < 4; k++) begin
+    word_make_layer(layers[k], groups[k]);
+    word_edge_budget(layers[k], lengths[k], k, budget);
+
+    // complete early in a window, so the decision misses the cycles after a bias_w enters D
+    word_wait_phase(12);
+    word_push_layer(k + 1, lengths[k], layers[k]);
+    word_wait_admits(k + 1);
+  end
+  if (word_end_cycles.size() != 0) fail("the first layer ended before the others were admitted");
+  word_check_settled(budget);
+  word_finish();
+  word_check_counters(4, 0, 0);
+endtask
+
+// a short layer on a budget edge starts in mid-window straight after a long one, and a layer
+// one LSB over the edge arrives as the long one ends: its bias estimate is still owed for two
+// windows, so the new layer is deferred until a remainder leaves O
+task automatic test_word_layer_change_edge();
+  int channels[$];
+  int long_channels[$];
+  int short_channels[$];
+  int probe_channels[$];
+  word_pulse_t long_layer[$];
+  word_pulse_t short_layer[$];
+  word_pulse_t probe[$];
+  word_pulse_t none[$];
+  logic [47:0] budget[4];
+  longint pad_start;
+  longint long_end;
+  int long_length;
+  logic [31:0] deferred;
+  watchdog_limit = 2_000_000;
+  long_channels = {48, 49, 50, 51};
+  short_channels = {0, 1, 2, 3, 4, 5, 6, 7};
+  probe_channels = {8, 9, 10, 11};
+  channels = {long_channels, short_channels, probe_channels};
+  word_begin("word_layer_change_edge");
+  word_trace_option("invariant", 1);
+  word_edge_setup(channels, 100, 8, 64);
+  word_total = '{default: '0};
+  word_held = '{default: '0};
+
+  // an empty layer first, so the long one starts at a known cycle
+  word_set_all_budgets(48'd0);
+  word_commit();
+  push_shot(1);
+  push_empty_layer(1, 1000);
+  while (word_start_cycles.size() == 0) @(posedge clk);
+  pad_start = word_start_cycles[0];
+  long_length = 1500 + int'((64 - (pad_start + 1000 + 1500 - 32) % 64) % 64);
+
+  word_make_layer(long_layer, long_channels);
+  long_layer.push_back(word_pulse(long_channels[0], 21000, 8, long_length - 8));
+  word_edge_budget(long_layer, long_length, 0, budget);
+  word_push_layer(2, long_length, long_layer);
+  word_wait_admits(2);
+
+  word_make_layer(short_layer, short_channels);
+  word_edge_budget(short_layer, 24, 1, budget);
+  word_wait_phase(12);
+  word_push_layer(3, 24, short_layer);
+  word_wait_admits(3);
+
+  word_make_layer(probe, probe_channels);
+  for (int s = 0; s < 4; s++)
+    budget[s] = word_fit(s, probe, 24) - 48'd1;
+  word_set_budget(budget);
+  word_commit();
+  while (word_end_cycles.size() < 2) @(posedge clk);
+  long_end = word_end_cycles[1];
+  wait_cycles(4);
+  word_push_layer(4, 24, probe);
+  word_check_settled(budget);
+  word_finish();
+
+  if (word_start_cycles.size() != 4) begin
+    fail($sformatf("%0d layers started, expected 4", word_start_cycles.size()));
+  end else begin
+    check_value("long layer start", word_start_cycles[1], pad_start + 1000);
+    check_value("short layer start", word_start_cycles[2], long_end + 1);
+    check_value("short layer start in the window", word_start_cycles[2] % 64, 32);
+  end
+  reg_read(ADDR_CNT_DEFERRED, deferred);
+  if (deferred == 0) fail("layer over the edge admitted while the long layer's bias was owed");
+  word_check_counters(4, deferred, 0);
+endtask
+
+// a commit is carried out while a deferred layer waits out a long COOLDOWN with a layer of its
+// shot queued behind it, the stream keeps flowing, and the raised budget admits the deferred
+// layer on its next evaluation
+task automatic test_word_commit_deferred();
+  int channels[$];
+  int groups[5][$];
+  word_pulse_t layers[5][$];
+  longint request;
+  longint last_beat;
+  longint done;
+  logic [31:0] pending;
+  watchdog_limit = 2_000_000;
+  groups[0] = {1, 34};
+  groups[1] = {2, 35};
+  groups[2] = {3, 36, 58};
+  groups[3] = {4, 37};
+  groups[4] = {5, 59};
+  foreach (groups[k]) channels = {channels, groups[k]};
+  word_begin("word_commit_deferred");
+  word_edge_setup(channels, 64, 10, 2000);
+  word_total = '{default: '0};
+  word_held = '{default: '0};
+  foreach (layers[k]) word_make_layer(layers[k], groups[k]);
+
+  word_fit_budget(layers[0], 4'h1, 4'hE);
+  word_commit();
+  push_shot(1);
+  word_push_layer(1, 40, layers[0]);
+  word_push_layer(2, 40, layers[1]);
+  word_wait_counter(ADDR_CNT_DEFERRED, 1);
+
+  // requested with a layer of the next shot open
+  push_shot(2);
+  word_push_layer(1, 40, layers[2], 0, 1);
+  wait_stream_drained();
+  wait_cycles(20);
+  word_set_all_budgets(E_MAX);
+  word_stall_cycles = 0;
+  word_stall_count = 1'b1;
+  request = longint'(u_dut.reg_time);
+  word_commit_request();
+  word_push_layer(1, 40, layers[2], 1);
+  word_push_layer(2, 40, layers[3]);
+  push_shot(3);
+  word_push_layer(1, 40, layers[4]);
+  word_commit_wait(5000);
+  wait_stream_drained();
+  word_stall_count = 1'b0;
+
+  // the trace holds the cycles of the last beat and of COMMIT_DONE
+  last_beat = -1;
+  foreach (word_last_cycles[i]) if (word_last_cycles[i] > request && last_beat < 0)
+    last_beat = word_last_cycles[i];
+  done = word_irq_cycles.size() ? word_irq_cycles[word_irq_cycles.size() - 1] : -1;
+  if (last_beat < 0 || done < last_beat || done > last_beat + 26)
+    fail($sformatf("COMMIT_DONE in cycle %0d, the open layer's last beat in cycle %0d", done,
+                   last_beat));
+  if (word_stall_cycles > 24 + 3)
+    fail($sformatf("stream held for %0d cycles while the commit was pending",
+                   word_stall_cycles));
+  if (word_admit_cycles.size() != 0)
+    fail("deferred layer admitted before COOLDOWN ran out");
+
+  wait_idle();
+  word_finish();
+  word_check_counters(5, 1, 0);
+  begin
+    longint deferral;
+    deferral = -1;
+    foreach (log_entries[i])
+      if (entry_kind(log_entries[i]) == LOG_KIND_DEFER) deferral = longint'(log_entries[i][47:0]);
+    if (word_admit_cycles.size() == 0 || deferral < 0)
+      fail("no deferral or no admit");
+    else if (word_admit_cycles[0] < deferral + 2000 - 2 || word_admit_cycles[0] > deferral + 2000 + 100)
+      fail($sformatf("deferred layer admitted %0d cycles after its deferral, COOLDOWN 2000",
+                     word_admit_cycles[0] - deferral));
+  end
+endtask
+
 // build options: the removed feature reads zero and the model runs without it
 task automatic test_word_option();
   logic [31:0] cap;
@@ -724,7 +1045,11 @@ bit    word_done = 1'b0;
 `MPC_WORD_TEST("word_cooldown_publish", test_word_cooldown_publish())
 `MPC_WORD_TEST("word_c1_seconds", test_word_c1_seconds())
 `MPC_WORD_TEST("word_bias_once", test_word_bias_once())
+`MPC_WORD_TEST("word_wake_overlap_edge", test_word_wake_overlap_edge())
+`MPC_WORD_TEST("word_layer_change_edge", test_word_layer_change_edge())
+`MPC_WORD_TEST("word_commit_deferred", test_word_commit_deferred())
 `MPC_WORD_TEST("word_option", test_word_option())
+`MPC_WORD_TEST("word_reset_traffic", test_word_reset_traffic())
 
 `undef MPC_WORD_TEST
 

@@ -13,6 +13,10 @@ logic [7:0]   word_admit_prev = '0;
 logic [7:0]   word_discard_prev = '0;
 logic [255:0] word_pend_prev = '0;
 bit           word_irq_prev = 1'b0;
+bit           word_drive_prev = 1'b1;
+bit           word_reset_prev = 1'b0;
+longint       word_last_time = 0;
+int           word_log_written = 0;
 
 // events kept for the directed checks
 longint       word_admit_cycles[$];
@@ -28,21 +32,57 @@ logic [191:0] word_publish_model[$];
 logic [191:0] word_bias_values[$];
 longint       word_bias_cycles[$];
 longint       word_irq_cycles[$];
+longint       word_last_cycles[$];
+
+// beats offered and refused while counting
+bit           word_stall_count = 1'b0;
+int           word_stall_cycles = 0;
+
+always @(posedge clk) begin
+  if (word_stall_count && s_axis_tvalid === 1'b1 && s_axis_tready !== 1'b1) word_stall_cycles++;
+end
 
 // trace monitor
 always @(posedge clk) begin
   if (!in_reset && word_fd != 0) word_sample();
+  if (in_reset && !word_reset_prev && word_fd != 0) word_mark_reset();
+  word_reset_prev = in_reset;
 end
+
+// entries as the testbench pops them, so those read before a reset stay with their epoch
+function automatic void word_write_log();
+  if (log_entries.size() < word_log_written) word_log_written = 0;
+  while (word_log_written < log_entries.size()) begin
+    $fdisplay(word_fd, "log %h", log_entries[word_log_written]);
+    word_log_written++;
+  end
+endfunction
+
+// TIME starts again from zero after a reset, and the checker starts its models again
+function automatic void word_mark_reset();
+  word_write_log();
+  $fdisplay(word_fd, "reset %0d", word_last_time);
+  word_awake = '{0, 0, 0};
+  word_admit_prev = '0;
+  word_discard_prev = '0;
+  word_pend_prev = '0;
+  word_irq_prev = 1'b0;
+  word_drive_prev = 1'b1;
+endfunction
 
 function automatic void word_sample();
   longint now;
   logic [7:0] rising;
   now = longint'(u_dut.reg_time);
+  word_last_time = now;
+  word_write_log();
 
-  if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1)
+  if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1) begin
     $fdisplay(word_fd, "beat %0d %h %0d", now, s_axis_tdata, s_axis_tlast);
+    if (s_axis_tlast === 1'b1) word_last_cycles.push_back(now);
+  end
   if (psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && pready === 1'b1)
-    $fdisplay(word_fd, "apb %0d %h %h %h", now, paddr, pwdata, pstrb);
+    $fdisplay(word_fd, "apb %0d %h %h %h %0d", now, paddr, pwdata, pstrb, pslverr === 1'b1);
   if (irq === 1'b1 && !word_irq_prev) begin
     $fdisplay(word_fd, "irq %0d", now);
     word_irq_cycles.push_back(now);
@@ -99,6 +139,10 @@ function automatic void word_sample();
     word_pend_prev = 256'(u_dut.thm_pend);
   end
   if (therm_valid === 1'b1) $fdisplay(word_fd, "therm %0d %0d %h", now, therm_stage, therm_code);
+  if ((gen_drive_en[0] === 1'b1) != word_drive_prev) begin
+    word_drive_prev = (gen_drive_en[0] === 1'b1);
+    $fdisplay(word_fd, "drive %0d %0d", now, word_drive_prev);
+  end
 
   // awake generators per class over the window
   word_awake[0] += $countones(gen_power_en[31:0]);
@@ -125,6 +169,7 @@ function automatic void word_clear_events();
   word_bias_values.delete();
   word_bias_cycles.delete();
   word_irq_cycles.delete();
+  word_last_cycles.delete();
 endfunction
 
 // reset, open the trace and let the commit interrupt through
@@ -145,11 +190,15 @@ task automatic word_begin(input string name, input int rounding = 0);
   word_discard_prev = u_dut.adm_discard;
   word_pend_prev = '0;
   word_irq_prev = 1'b0;
+  word_drive_prev = 1'b1;
+  word_reset_prev = 1'b0;
+  word_log_written = 0;
   word_fd = $fopen(word_path, "w");
   if (word_fd == 0) $fatal(1, "cannot open %s", word_path);
   $fdisplay(word_fd, "test %s", name);
   $fdisplay(word_fd, "cap %h", cap[2:0]);
   $fdisplay(word_fd, "option rounding %0d", rounding);
+  $fdisplay(word_fd, "option drive 1");
   $fdisplay(word_fd, "width est_rec_pulse %0d", $bits(u_dut.est_rec_pulse));
   $fdisplay(word_fd, "width est_rec_bias %0d", $bits(u_dut.est_rec_bias));
   $fdisplay(word_fd, "width adm_dep_pulse %0d", $bits(u_dut.adm_dep_pulse));
@@ -162,6 +211,10 @@ task automatic word_begin(input string name, input int rounding = 0);
   start_log_drain(16);
 endtask
 
+task automatic word_trace_option(input string name, input int value);
+  $fdisplay(word_fd, "option %s %0d", name, value);
+endtask
+
 // drain, dump the log and LIFETIME, then run the model comparison
 task automatic word_finish(input int limit = 400000, input int settle_windows = 3);
   logic [47:0] value[4];
@@ -170,7 +223,7 @@ task automatic word_finish(input int limit = 400000, input int settle_windows = 
   wait_cycles(64 * settle_windows);
   stop_log_drain();
   for (int s = 0; s < 4; s++) read_wide(stage_addr(s, OFS_LIFETIME_LO), value[s]);
-  foreach (log_entries[i]) $fdisplay(word_fd, "log %h", log_entries[i]);
+  word_write_log();
   $fdisplay(word_fd, "lifetime %h %h %h %h", value[0], value[1], value[2], value[3]);
   $fdisplay(word_fd, "done %0d", longint'(u_dut.reg_time));
   $fclose(word_fd);
@@ -259,6 +312,26 @@ function automatic logic [47:0] word_layer_energy(input int stage, input word_pu
   return total;
 endfunction
 
+function automatic logic [47:0] word_layer_bias(input int stage, input word_pulse_t pulses[$],
+                                                input int length);
+  bit used[64];
+  int count[3];
+  int n;
+  logic [127:0] span;
+  logic [127:0] power;
+  foreach (used[c]) used[c] = 1'b0;
+  foreach (pulses[i]) used[pulses[i].channel] = 1'b1;
+  count = '{0, 0, 0};
+  foreach (used[c]) if (used[c]) count[mpc_ref_pkg::class_of(c)]++;
+  n = count[0] + count[1] + count[2];
+  if (n == 0) return '0;
+  span = 128'(length) + 128'(mpc_ref_pkg::lead) + 128'(32 * ((n + 3) / 4) + 32 + 10);
+  power = '0;
+  for (int k = 0; k < 3; k++) power += 128'(count[k]) * 128'(mpc_ref_pkg::bias_power[stage][k]);
+  if (power == 0) return '0;
+  return mpc_ref_pkg::sat48(((power * span + 128'd255) >> 8) + span / 64 + 128'd2);
+endfunction
+
 // pulses [first, upto) of a layer, with the header when first is 0
 task automatic word_push_layer(input int tag, input int length, input word_pulse_t pulses[$],
                                input int first = 0, input int upto = -1);
@@ -287,7 +360,8 @@ function automatic void word_make_layer(ref word_pulse_t pulses[$], input int ch
     pulses.push_back(word_pulse(channels[i], 1000 + int'($urandom % 30000), dur, i));
 endfunction
 
-// zero heat decay, bias and trim, so M + D + O is the sum of admitted pulse energy
+// zero heat decay, bias and trim, so M + D + O is the sum of admitted pulse energy and of the
+// bias estimates not yet released
 task automatic word_quiet_setup(input int channels[$], input int defer_max = 0);
   for (int s = 0; s < 4; s++) begin
     foreach (channels[i]) set_coef(s, channels[i], 18'(1 + $urandom % 200000));
@@ -305,6 +379,51 @@ task automatic word_wait_admits(input int count, input int limit = 20000);
   while (word_admit_cycles.size() < count && cycle - start < limit) @(posedge clk);
   if (word_admit_cycles.size() < count)
     fail($sformatf("only %0d admits, expected %0d", word_admit_cycles.size(), count));
+endtask
+
+// the bias left of ended layers leaves O with the second bias_w after their descriptors are
+// freed, so wait for two once the block is idle
+task automatic word_wait_owed_clear();
+  longint from;
+  int seen;
+  from = longint'(u_dut.reg_time) + 2;
+  seen = 0;
+  while (seen < 2) begin
+    @(posedge clk);
+    if (u_dut.thm_bias_valid === 1'b1 && longint'(u_dut.reg_time) > from) seen++;
+  end
+  wait_cycles(4);
+endtask
+
+function automatic logic [47:0] word_stage(input logic [255:0] value, input int width,
+                                           input int stage);
+  return 48'((value >> (stage * (width / 4))) & ((256'd1 << (width / 4)) - 1));
+endfunction
+
+// once every layer has ended and two more windows have closed, M + D stays within the budgets
+task automatic word_check_settled(input logic [47:0] budget[4], input int windows = 2);
+  int closes;
+  bit over[4];
+  wait_idle();
+  closes = 0;
+  while (closes < 2) begin
+    @(posedge clk);
+    if (u_dut.reg_time % 64 == 0) closes++;
+  end
+  over = '{default: 1'b0};
+  repeat (64 * windows) begin
+    @(posedge clk);
+    for (int s = 0; s < 4; s++) begin
+      logic [48:0] total;
+      total = 49'(word_stage(256'(u_dut.thm_model), $bits(u_dut.thm_model), s)) +
+              49'(word_stage(256'(u_dut.thm_pend), $bits(u_dut.thm_pend), s));
+      if (total > 49'(budget[s]) && !over[s]) begin
+        over[s] = 1'b1;
+        fail($sformatf("stage %0d: M + D = %0d over BUDGET %0d after every layer ended", s, total,
+                       budget[s]));
+      end
+    end
+  end
 endtask
 
 task automatic word_check_counters(input int admitted, input int deferred, input int aborted);
