@@ -181,9 +181,8 @@ class Owed:
                 if any(v > 0 for v in left):
                     self.dry.append((bias_time, left))
                 for entry in queue:
-                    if entry[2] is None or not self.counts_after(bias_time, entry[2]):
-                        break
-                    entry[3] += 1
+                    if entry[2] is not None and self.counts_after(bias_time, entry[2]):
+                        entry[3] += 1
                 while queue and queue[0][3] >= 2:
                     key, rest, _, _ = queue.pop(0)
                     self.released.append((time, key, rest))
