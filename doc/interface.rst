@@ -286,7 +286,9 @@ When the stream keeps ahead, every layer is admitted ahead of time and its gener
 awake, so layers run back to back with no idle cycle. Playback issues up to four pulses per cycle,
 which the 512-entry store sustains for as long as it holds the layers ahead. Over a long run the
 pulse rate is bounded by the intake's one beat per cycle. An empty layer delays the next layer by
-its length. A discarded layer is retired without issuing a pulse and takes no time.
+its length. A discarded layer is retired without issuing a pulse. Playback retires one discarded layer
+per cycle from the head, so a run of k discarded layers behind a layer shorter than k + 1
+cycles delays the next layer by the difference.
 
 Underrun
 ~~~~~~~~

@@ -415,9 +415,32 @@ module mpc_playback (
     end
   end
 
+  // Discarded layers are retired one per cycle and can still be at the head when a layer ends,
+  // so the underrun looks past them to the first undecided layer that is not discarded.
+  reg [NUM_DESC-1:0] skip;
+  reg [NUM_DESC-1:0] waiting;
+  reg [NUM_DESC-1:0] first_waiting;
+  reg [DESC_W-1:0] head_dist[0:NUM_DESC-1];
+  reg [DESC_W:0] free_dist;
+
+  always @(*) begin
+    for (d = 0; d < NUM_DESC; d = d + 1) begin
+      head_dist[d] = d[DESC_W-1:0] - head;
+      free_dist = dec_rel + {1'b0, head_dist[d]};
+      skip[d] = pb_alloc_q[d] && (pb_cdisc_q[d] || adm_discard[d]);
+      waiting[d] = !free_dist[DESC_W] && pb_alloc_q[d] &&
+          !(adm_admit[d] || adm_discard[d] || pb_cdisc_q[d]);
+    end
+    for (d = 0; d < NUM_DESC; d = d + 1) begin
+      first_waiting[d] = waiting[d];
+      for (e = 0; e < NUM_DESC; e = e + 1) begin
+        first_waiting[d] = first_waiting[d] && (skip[e] || (head_dist[e] >= head_dist[d]));
+      end
+    end
+  end
+
   wire pend_any = pb_pend_valid_s1 || pb_pend_valid_s2 || pb_pend_valid_s3;
-  wire underrun = pb_end_q && !pend_any && head_wait &&
-      !(adm_admit[head] || adm_discard[head] || pb_cdisc_q[head]);
+  wire underrun = pb_end_q && !pend_any && (|first_waiting);
 
   // descriptor state
   always @(posedge clk or negedge rst_n) begin

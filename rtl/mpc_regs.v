@@ -497,15 +497,18 @@ module mpc_regs #(
   genvar counter;
   generate
     for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin : g_counter
-      wire [APB_DATA_W-1:0] count_base =
-          reg_wr_count_sel[counter] ? {APB_DATA_W{1'b0}} : reg_count_q[counter*APB_DATA_W+:APB_DATA_W];
-      wire count_inc = reg_count_evt[counter] & ~&count_base;
+      // the write select arrives late with penable, so it only picks between finished values
+      wire [APB_DATA_W-1:0] count_now = reg_count_q[counter*APB_DATA_W+:APB_DATA_W];
+      wire count_inc = reg_count_evt[counter] & ~&count_now;
+      wire [APB_DATA_W-1:0] count_held = count_now + {{(APB_DATA_W - 1) {1'b0}}, count_inc};
+      wire [APB_DATA_W-1:0] count_cleared = {{(APB_DATA_W - 1) {1'b0}}, reg_count_evt[counter]};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           reg_count_q[counter*APB_DATA_W+:APB_DATA_W] <= {APB_DATA_W{1'b0}};
         end else begin
-          reg_count_q[counter*APB_DATA_W+:APB_DATA_W] <= count_base + {{(APB_DATA_W - 1) {1'b0}}, count_inc};
+          reg_count_q[counter*APB_DATA_W+:APB_DATA_W] <= reg_wr_count_sel[counter] ?
+              count_cleared : count_held;
         end
       end
     end

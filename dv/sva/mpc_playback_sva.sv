@@ -41,7 +41,10 @@ module mpc_playback_sva (
     input logic [8:0] int_close_count,
     input logic [7:0] adm_admit,
     input logic [7:0] adm_discard,
-    input logic reg_flush
+    input logic reg_flush,
+    input logic [7:0] alloc,
+    input logic [7:0] closed_discard,
+    input logic pend_any
 );
 
   // checks start one cycle after reset, because reset releases at a clock edge and the first
@@ -150,6 +153,31 @@ module mpc_playback_sva (
   a_underrun_after_end :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) pb_underrun_evt |-> $past(pb_end_valid));
 
+  // walk from the head past the discarded layers to the first one that waits for its decision
+  logic next_waits;
+  logic walking;
+  logic [2:0] walk_desc;
+
+  always_comb begin
+    next_waits = 1'b0;
+    walking = 1'b1;
+    for (int step = 0; step < 8; step++) begin
+      walk_desc = dec_ptr[2:0] + 3'(step);
+      if (walking && 4'(step) < 4'd8 - dec_rel && alloc[walk_desc]) begin
+        if (!(closed_discard[walk_desc] || adm_discard[walk_desc])) begin
+          next_waits = !adm_admit[walk_desc];
+          walking = 1'b0;
+        end
+      end else begin
+        walking = 1'b0;
+      end
+    end
+  end
+
+  a_underrun_next_waits :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      pb_underrun_evt == $past(pb_end_valid && !pb_end_stopped && !pend_any && next_waits));
+
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) pb_idle |-> !pb_running);
 
@@ -229,5 +257,8 @@ bind mpc_playback mpc_playback_sva u_sva (
     .int_close_count  (int_close_count),
     .adm_admit        (adm_admit),
     .adm_discard      (adm_discard),
-    .reg_flush        (reg_flush)
+    .reg_flush        (reg_flush),
+    .alloc            (pb_alloc_q),
+    .closed_discard   (pb_cdisc_q),
+    .pend_any         (pend_any)
 );

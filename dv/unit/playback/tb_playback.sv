@@ -149,6 +149,7 @@ module tb_playback;
   int trip_rate;
   int abort_follow;
   bit check_in_time;
+  int want_underruns;
   string test_name;
   int seed;
 
@@ -503,10 +504,14 @@ module tb_playback;
         pend_any = 1'b1;
       end
     end
+    // discarded layers take no time, so the first layer behind them is the one that waits
     h = m_head;
+    while (h < m_open_n && (adm_discard[h%NUM_DESC] || (lay_seen_close[h] >= 0 && lay_cdisc[h])))
+    begin
+      h++;
+    end
     d = h % NUM_DESC;
-    m_under_pend = ended_here && !pend_any && h < m_open_n &&
-        !(adm_admit[d] || adm_discard[d] || (lay_seen_close[h] >= 0 && lay_cdisc[h]));
+    m_under_pend = ended_here && !pend_any && h < m_open_n && !adm_admit[d];
     if (m_under_pend) begin
       n_underrun++;
     end
@@ -884,6 +889,33 @@ module tb_playback;
     k = dense_layer(30, 8);
   endtask
 
+  // a layer of one or two cycles, a run of discarded layers, then a layer admitted late or early
+  task automatic build_discard_run();
+    int k;
+    for (int len = 1; len <= 2; len++) begin
+      for (int run = 1; run <= 7; run++) begin
+        for (int late = 0; late <= 1; late++) begin
+          k = spread_layer(20, 8);
+          k = new_layer(len);
+          add_pulse(k, 0);
+          lay_ready_delay[k] = 100;
+          for (int n = 0; n < run; n++) begin
+            k = spread_layer(rand_range(1, 30), rand_range(0, 4));
+            if (n % 2 == 0) begin
+              lay_cdisc[k] = 1'b1;
+            end else begin
+              lay_adm_disc[k] = 1'b1;
+            end
+          end
+          k = spread_layer(20, 8);
+          if (late) begin
+            lay_adm_delay[k] = 150;
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic build_directed();
     build_back_to_back();
     build_four_per_offset();
@@ -924,6 +956,7 @@ module tb_playback;
     trip_rate = 0;
     abort_follow = 2;
     check_in_time = 1'b0;
+    want_underruns = -1;
     if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
     end
@@ -941,6 +974,12 @@ module tb_playback;
       "directed_slow": begin
         wr_per_cycle = 1;
         build_directed();
+      end
+      "discard_run": begin
+        wr_per_cycle = 4;
+        check_in_time = 1'b1;
+        want_underruns = 12;
+        build_discard_run();
       end
       "random": begin
         wr_per_cycle = rand_range(1, 4);
@@ -1052,6 +1091,11 @@ module tb_playback;
     end
     if (n_underrun != n_underrun_seen) begin
       $error("underrun events %0d, expected %0d", n_underrun_seen, n_underrun);
+      errors++;
+    end
+    if (want_underruns >= 0 && n_underrun != want_underruns) begin
+      $error("the model counts %0d underruns, the case is built for %0d", n_underrun,
+             want_underruns);
       errors++;
     end
 
