@@ -60,6 +60,7 @@ module mpc_top_sva (
     longint      last_beat;
     longint      decided;
     longint      start;
+    longint      deferred;
     bit          awaiting_log;
   } layer_t;
 
@@ -173,6 +174,14 @@ module mpc_top_sva (
       end
     end
 
+    // software can pop a deferral before its bound runs out, so keep it on the layer until then
+    if (kind == KIND_DEFER) begin
+      foreach (layers[i])
+        if (layers[i].tag == tag && layers[i].shot_id == entry[63:48] && layers[i].decided < 0 &&
+            !layers[i].awaiting_log && layers[i].deferred < 0)
+          layers[i].deferred = stamp;
+    end
+
     // entries are kept in order, so an entry well past a due time closes that verdict
     for (int i = verdicts.size() - 1; i >= 0; i--) begin
       if (stamp > verdicts[i].due + 2 * LOG_DELAY) begin
@@ -258,6 +267,7 @@ module mpc_top_sva (
           if (item.decided < 0 && aborted_shot[i] == item.shot && item.header > aborted_after[i])
             item.decided = later(aborted_time[i], item.header);
         item.start = -1;
+        item.deferred = -1;
         item.awaiting_log = 1'b0;
         rise_time[item.desc] = -1;
         layers.push_back(item);
@@ -318,7 +328,8 @@ module mpc_top_sva (
           if (near(commit_time, layers[i].start, now)) due += DECISION_EXTRA;
           if (now > due) begin
             layers[i].awaiting_log = 1'b1;
-            verdicts.push_back('{layers[i].tag, layers[i].start, due});
+            if (layers[i].deferred >= 0 && layers[i].deferred <= due + LOG_DELAY) logged_first++;
+            else verdicts.push_back('{layers[i].tag, layers[i].start, due});
           end
         end
         if (layers[i].decided < 0) all_ahead = 1'b0;

@@ -537,35 +537,53 @@ task automatic replay(input longint cut);
   end
 endtask
 
-// underruns the ends allow: after an end, discarded layers are retired and the first layer
+// underruns one natural end allows: discarded layers after it are retired and the first layer
 // left waits for its decision; a header or decision within a cycle of the end may go either way
+function automatic void underruns_at(input int end_index, output int low, output int high);
+  longint ended;
+  low = 0;
+  high = 0;
+  ended = natural_ends[end_index];
+  if (mpc_ref_pkg::layers[natural_end_layers[end_index]].stop_cycle >= 0) return;
+  for (int next = natural_end_layers[end_index] + 1; next < mpc_ref_pkg::layers.size(); next++) begin
+    longint header;
+    longint admitted;
+    longint dropped_first;
+    longint dropped_latest;
+    header = mpc_ref_pkg::layers[next].header_cycle;
+    admitted = mpc_ref_pkg::layers[next].admit_cycle;
+    dropped_first = discard_first(next);
+    dropped_latest = discard_latest(next);
+    if (header > ended) return;
+    if (dropped_latest >= 0 && dropped_latest < ended - 1) continue;
+    if (admitted >= 0 && admitted < ended - 1 && (dropped_first < 0 || dropped_first > ended + 1)) return;
+    high = 1;
+    if (header < ended - 1 && (admitted < 0 || admitted > ended + 1) &&
+        (dropped_first < 0 || dropped_first > ended + 1))
+      low = 1;
+    return;
+  end
+endfunction
+
 task automatic predict_underruns();
   underrun_min = 0;
   underrun_max = 0;
   foreach (natural_ends[i]) begin
-    longint ended;
-    ended = natural_ends[i];
-    if (mpc_ref_pkg::layers[natural_end_layers[i]].stop_cycle >= 0) continue;
-    for (int next = natural_end_layers[i] + 1; next < mpc_ref_pkg::layers.size(); next++) begin
-      longint header;
-      longint admitted;
-      longint dropped_first;
-      longint dropped_latest;
-      header = mpc_ref_pkg::layers[next].header_cycle;
-      admitted = mpc_ref_pkg::layers[next].admit_cycle;
-      dropped_first = discard_first(next);
-      dropped_latest = discard_latest(next);
-      if (header > ended) break;
-      if (dropped_latest >= 0 && dropped_latest < ended - 1) continue;
-      if (admitted >= 0 && admitted < ended - 1 && (dropped_first < 0 || dropped_first > ended + 1)) break;
-      underrun_max++;
-      if (header < ended - 1 && (admitted < 0 || admitted > ended + 1) &&
-          (dropped_first < 0 || dropped_first > ended + 1))
-        underrun_min++;
-      break;
-    end
+    int low;
+    int high;
+    underruns_at(i, low, high);
+    underrun_min += low;
+    underrun_max += high;
   end
 endtask
+
+// underruns predicted at the end of one layer, for the directed tests; no natural end gives -1
+function automatic void underruns_after(input int layer, output int low, output int high);
+  low = -1;
+  high = -1;
+  foreach (natural_end_layers[i])
+    if (natural_end_layers[i] == layer) underruns_at(i, low, high);
+endfunction
 
 // log entries against the replay; a cut epoch lost its newest entries in the reset
 task automatic check_log(input bit whole);

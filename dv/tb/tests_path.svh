@@ -978,6 +978,44 @@ task automatic push_starved_pair(input int tag, input int pool[$], input int hol
   u_src.delay_last(hold_cycles);
 endtask
 
+typedef struct {
+  int length;
+  int discarded;
+  int hold;
+  int shot;
+  int tag;
+  int counted;
+  bit irq;
+} gap_case_t;
+
+function automatic gap_case_t gap_case(input int length, input int discarded, input int hold);
+  gap_case_t item;
+  item.length = length;
+  item.discarded = discarded;
+  item.hold = hold;
+  item.shot = 0;
+  item.tag = 0;
+  item.counted = -1;
+  item.irq = 1'b0;
+  return item;
+endfunction
+
+// a short layer ends while the layers of the next shot are budget-aborted and the first layer
+// of the shot after them is still arriving
+task automatic push_discard_gap(input int shot, input int tag, input int short_length,
+                                input int discarded, input int hold_cycles, input int pool[$]);
+  push_shot(shot);
+  push_grid_layer(tag, 400, 8, pool, 2, 40);
+  push_grid_layer(tag + 1, short_length, 1, pool);
+  expect_budget_abort(shot + 1, tag + 2);
+  push_shot(shot + 1);
+  push_grid_layer(tag + 2, 30, 4, '{0}, 1, 4);
+  for (int i = 1; i < discarded; i++) push_grid_layer(tag + 2 + i, 40, 6, pool, 2, 4);
+  push_shot(shot + 2);
+  push_grid_layer(tag + 2 + discarded, 40, 6, pool, 2, 4);
+  if (hold_cycles > 0) u_src.delay_last(hold_cycles);
+endtask
+
 task automatic check_underrun_count(input int expected);
   logic [31:0] counter;
   wait_cycles(8);
@@ -990,6 +1028,9 @@ task automatic test_underrun();
   int latency;
   int started;
   logic [31:0] status;
+  gap_case_t gap_cases[$];
+  int gap_low;
+  int gap_high;
   clean_start();
   start_log_drain();
   expect_trip = 1'b1;
@@ -1092,10 +1133,72 @@ task automatic test_underrun();
   push_shot(31);
   push_grid_layer(29, 40, 6, pool, 2, 4);
   u_src.delay_last(600);
+  wait_idle();
+
+  // a short layer ends with only budget-aborted layers and a late layer behind it
+  gap_cases.push_back(gap_case(1, 4, 0));
+  gap_cases.push_back(gap_case(1, 4, 600));
+  gap_cases.push_back(gap_case(2, 4, 600));
+  gap_cases.push_back(gap_case(1, 1, 600));
+  gap_cases.push_back(gap_case(2, 1, 600));
+  gap_cases.push_back(gap_case(1, 2, 600));
+  gap_cases.push_back(gap_case(2, 2, 600));
+  gap_cases.push_back(gap_case(1, 7, 600));
+  gap_cases.push_back(gap_case(1, 5, 600));
+  gap_cases.push_back(gap_case(2, 5, 600));
+  foreach (gap_cases[i]) begin
+    logic [31:0] counter_start;
+    logic [31:0] counter_end;
+    gap_cases[i].shot = i == 1 ? 30 : 40 + 3 * i;
+    gap_cases[i].tag = 40 + 10 * i;
+    reg_write(ADDR_IRQ_STATUS, 32'h1 << IRQ_UNDERRUN);
+    reg_read(ADDR_CNT_UNDERRUN, counter_start);
+    started = ends_seen.size();
+    push_discard_gap(gap_cases[i].shot, gap_cases[i].tag, gap_cases[i].length,
+                     gap_cases[i].discarded, gap_cases[i].hold, pool);
+    wait_for_ends(started + 2);
+    wait_cycles(8);
+    reg_read(ADDR_CNT_UNDERRUN, counter_end);
+    reg_read(ADDR_IRQ_STATUS, status);
+    gap_cases[i].counted = int'(counter_end - counter_start);
+    gap_cases[i].irq = status[IRQ_UNDERRUN];
+    wait_idle();
+  end
+
   finish_path();
-  if (underrun_min != underrun_max) fail("underrun prediction not exact in a directed case");
-  check_underrun_count(underrun_min);
-  if (underrun_min != 7) fail($sformatf("%0d underruns predicted, the schedule makes 7", underrun_min));
+
+  // each short layer against its own prediction; past five discarded layers the next header
+  // waits for the long layer's descriptor, so only the reference's range is checked there
+  gap_low = 0;
+  gap_high = 0;
+  foreach (gap_cases[i]) begin
+    int layer;
+    int low;
+    int high;
+    int expected;
+    expected = gap_cases[i].hold > 0 ? 1 : 0;
+    layer = find_layer(16'(gap_cases[i].shot), 16'(gap_cases[i].tag + 1));
+    if (layer < 0) begin
+      fail($sformatf("short layer tag %0d missing from the reference", gap_cases[i].tag + 1));
+      continue;
+    end
+    underruns_after(layer, low, high);
+    gap_low += low;
+    gap_high += high;
+    if (gap_cases[i].discarded <= 5 && (low != expected || high != expected))
+      fail($sformatf("end of tag %0d predicts %0d to %0d underruns, the schedule makes %0d",
+                     gap_cases[i].tag + 1, low, high, expected));
+    if (gap_cases[i].counted < low || gap_cases[i].counted > high)
+      fail($sformatf("end of tag %0d (%0d cycles, %0d discarded): UNDERRUN rose by %0d, expected %0d to %0d",
+                     gap_cases[i].tag + 1, gap_cases[i].length, gap_cases[i].discarded,
+                     gap_cases[i].counted, low, high));
+    if (gap_cases[i].irq != (gap_cases[i].counted > 0))
+      fail($sformatf("end of tag %0d: IRQ_STATUS.UNDERRUN %0d with UNDERRUN risen by %0d",
+                     gap_cases[i].tag + 1, gap_cases[i].irq, gap_cases[i].counted));
+  end
+  if (underrun_min - gap_low != 7 || underrun_max - gap_high != 7)
+    fail($sformatf("%0d to %0d underruns predicted ahead of the short layers, the schedule makes 7",
+                   underrun_min - gap_low, underrun_max - gap_high));
 endtask
 
 // random schedules with every disturbance
