@@ -200,41 +200,73 @@ module mpc_estimator_stage (
   end
 
   // layer and lifetime accumulators
-  wire [E_W-1:0] est_layer_sum;
-  wire [E_W-1:0] est_lifetime_sum;
+  // Each sum is held in two halves, and the carry out of the low half enters the high half a cycle
+  // later, so no 48-bit carry chain closes the loop. Addends are never negative, so a carry out of
+  // the top sticks the sum at its maximum, and the sum is read with the pending carry added.
+  wire [E_HALF_W-1:0] est_add_low = est_energy_s10[E_HALF_W-1:0] & {E_HALF_W{est_pulse_s10}};
+  wire [E_W-E_HALF_W-1:0] est_add_high = est_energy_s10[E_W-1:E_HALF_W] &
+      {(E_W - E_HALF_W) {est_pulse_s10}};
 
-  mpc_sat_add #(
-      .WIDTH(E_W)
-  ) u_layer_add (
-      .a  (est_layer_energy),
-      .b  (est_energy_s10),
-      .sum(est_layer_sum)
-  );
+  reg [E_HALF_W-1:0] est_layer_low_q;
+  reg [E_W-E_HALF_W-1:0] est_layer_high_q;
+  reg est_layer_carry_q;
+  reg est_layer_full_q;
+  reg [E_HALF_W-1:0] est_life_low_q;
+  reg [E_W-E_HALF_W-1:0] est_life_high_q;
+  reg est_life_carry_q;
+  reg est_life_full_q;
 
-  mpc_sat_add #(
-      .WIDTH(E_W)
-  ) u_lifetime_add (
-      .a  (est_lifetime),
-      .b  (est_energy_s10),
-      .sum(est_lifetime_sum)
-  );
+  wire [E_HALF_W:0] est_layer_low_sum = {1'b0, est_layer_low_q} + {1'b0, est_add_low};
+  wire [E_W-E_HALF_W:0] est_layer_high_sum = {1'b0, est_layer_high_q} + {1'b0, est_add_high} +
+      {{(E_W - E_HALF_W) {1'b0}}, est_layer_carry_q};
+  wire [E_HALF_W:0] est_life_low_sum = {1'b0, est_life_low_q} + {1'b0, est_add_low};
+  wire [E_W-E_HALF_W:0] est_life_high_sum = {1'b0, est_life_high_q} + {1'b0, est_add_high} +
+      {{(E_W - E_HALF_W) {1'b0}}, est_life_carry_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      est_layer_energy <= {E_W{1'b0}};
+      est_layer_low_q   <= {E_HALF_W{1'b0}};
+      est_layer_high_q  <= {(E_W - E_HALF_W) {1'b0}};
+      est_layer_carry_q <= 1'b0;
+      est_layer_full_q  <= 1'b0;
     end else if (est_close_s10) begin
-      est_layer_energy <= {E_W{1'b0}};
-    end else if (est_pulse_s10) begin
-      est_layer_energy <= est_layer_sum;
+      est_layer_low_q   <= {E_HALF_W{1'b0}};
+      est_layer_high_q  <= {(E_W - E_HALF_W) {1'b0}};
+      est_layer_carry_q <= 1'b0;
+      est_layer_full_q  <= 1'b0;
+    end else begin
+      est_layer_low_q   <= est_layer_low_sum[E_HALF_W-1:0];
+      est_layer_high_q  <= est_layer_high_sum[E_W-E_HALF_W-1:0];
+      est_layer_carry_q <= est_layer_low_sum[E_HALF_W];
+      est_layer_full_q  <= est_layer_full_q | est_layer_high_sum[E_W-E_HALF_W];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      est_lifetime <= {E_W{1'b0}};
-    end else if (est_pulse_s10) begin
-      est_lifetime <= est_lifetime_sum;
+      est_life_low_q   <= {E_HALF_W{1'b0}};
+      est_life_high_q  <= {(E_W - E_HALF_W) {1'b0}};
+      est_life_carry_q <= 1'b0;
+      est_life_full_q  <= 1'b0;
+    end else begin
+      est_life_low_q   <= est_life_low_sum[E_HALF_W-1:0];
+      est_life_high_q  <= est_life_high_sum[E_W-E_HALF_W-1:0];
+      est_life_carry_q <= est_life_low_sum[E_HALF_W];
+      est_life_full_q  <= est_life_full_q | est_life_high_sum[E_W-E_HALF_W];
     end
+  end
+
+  // sums with the pending carry
+  wire [E_W-E_HALF_W:0] est_layer_top = {1'b0, est_layer_high_q} +
+      {{(E_W - E_HALF_W) {1'b0}}, est_layer_carry_q};
+  wire [E_W-E_HALF_W:0] est_life_top = {1'b0, est_life_high_q} +
+      {{(E_W - E_HALF_W) {1'b0}}, est_life_carry_q};
+
+  always @(*) begin
+    est_layer_energy = (est_layer_full_q | est_layer_top[E_W-E_HALF_W]) ? E_MAX :
+        {est_layer_top[E_W-E_HALF_W-1:0], est_layer_low_q};
+    est_lifetime = (est_life_full_q | est_life_top[E_W-E_HALF_W]) ? E_MAX :
+        {est_life_top[E_W-E_HALF_W-1:0], est_life_low_q};
   end
 
 endmodule
