@@ -1,6 +1,8 @@
 --timescale 1ns/1ps
 +incdir+rtl/include
 +incdir+dv/tb
++define+MPC_SVA_TRIM_ZERO=(mpc_top.thm_trim==0)
++define+MPC_SVA_EST_COMMIT=mpc_top.reg_est_commit_req
 -y rtl
 +libext+.v
 rtl/mpc_sync2.v

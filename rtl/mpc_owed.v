@@ -36,6 +36,7 @@ module mpc_owed #(
   localparam STAGE_COUNT_W = NUM_STAGES * COUNT_W;
   localparam VIEW_W = COUNT_W - 1;
   localparam PULSE_W = ENERGY_W + 4;
+  localparam DROP_W = ENERGY_W + 1;
   localparam STAGE_PULSE_W = NUM_STAGES * PULSE_W;
   localparam PULSE_LOW_W = PULSE_W / 2;
   localparam PULSE_HIGH_W = PULSE_W - PULSE_LOW_W;
@@ -102,7 +103,7 @@ module mpc_owed #(
   reg [STAGE_W-1:0] own_dep_pulse_q;
   reg own_rel_valid_q;
   reg [DESC_W-1:0] own_rel_desc_q;
-  reg [STAGE_W-1:0] own_drop_q;
+  reg [NUM_STAGES*DROP_W-1:0] own_drop_q;
   reg [STAGE_PULSE_W-1:0] own_pulse_q;
   reg [NUM_STAGES*2-1:0] own_pulse_carry_q;
 
@@ -162,7 +163,7 @@ module mpc_owed #(
 
   wire [STAGE_PULSE_W-1:0] own_pulse_next;
   wire [NUM_STAGES*2-1:0] own_pulse_carry_next;
-  wire [STAGE_W-1:0] own_drop_next;
+  wire [NUM_STAGES*DROP_W-1:0] own_drop_next;
   wire [STAGE_COUNT_W-1:0] own_cap_next;
   wire [STAGE_COUNT_W-1:0] own_used_next;
   wire [NUM_STAGES*(LOW_W+1)-1:0] own_sum_low_next;
@@ -184,14 +185,14 @@ module mpc_owed #(
         COUNT_PAD, own_add_bias_q[s*ENERGY_W+:ENERGY_W] & {ENERGY_W{own_add_valid_q}}
       };
 
-      assign own_drop_next[s*ENERGY_W+:ENERGY_W] = own_dep_load[s*ENERGY_W+:ENERGY_W] +
-          own_rel_load[s*ENERGY_W+:ENERGY_W];
+      assign own_drop_next[s*DROP_W+:DROP_W] = {1'b0, own_dep_load[s*ENERGY_W+:ENERGY_W]} +
+          {1'b0, own_rel_load[s*ENERGY_W+:ENERGY_W]};
       // OE + add - drop in two halves, the carry out of the low half entering the high half a
       // cycle later. OE is the halves plus that carry, modulo 2^PULSE_W, which the projection
       // resolves exactly because it works modulo the same width.
       wire [PULSE_W-1:0] own_owed_e = own_pulse_q[s*PULSE_W+:PULSE_W];
       wire [PULSE_W-1:0] own_gain_e = {PULSE_PAD, own_add_e};
-      wire [PULSE_W-1:0] own_keep_e = ~{PULSE_PAD, own_drop_q[s*ENERGY_W+:ENERGY_W]};
+      wire [PULSE_W-1:0] own_keep_e = ~{PULSE_PAD[PULSE_W-DROP_W-1:0], own_drop_q[s*DROP_W+:DROP_W]};
       wire [PULSE_LOW_W+1:0] own_pulse_low = {2'b00, own_owed_e[PULSE_LOW_W-1:0]} +
           {2'b00, own_gain_e[PULSE_LOW_W-1:0]} + {2'b00, own_keep_e[PULSE_LOW_W-1:0]} +
           {{(PULSE_LOW_W + 1) {1'b0}}, 1'b1};
@@ -291,7 +292,7 @@ module mpc_owed #(
       own_add_valid_q <= 1'b0;
       own_dep_valid_q <= 1'b0;
       own_rel_valid_q <= 1'b0;
-      own_drop_q <= {STAGE_W{1'b0}};
+      own_drop_q <= {(NUM_STAGES * DROP_W) {1'b0}};
     end else begin
       own_pulse_q <= own_pulse_next;
       own_pulse_carry_q <= own_pulse_carry_next;

@@ -14,6 +14,9 @@ module mpc_admission_sva (
     input logic         reg_dec_commit_req,
     input logic         trp_set,
     input logic         trim_zero,
+    input logic         est_commit_req,
+    input logic         pb_free_valid,
+    input logic [  2:0] pb_free_desc,
     input logic [  7:0] adm_admit,
     input logic [  7:0] adm_discard,
     input logic         adm_dep_valid,
@@ -74,12 +77,13 @@ module mpc_admission_sva (
 
   // budget bound and bias cover
   // The bound needs a zero trim and the bias and LEAD that the owed layers were estimated with. A
-  // commit may change those through its estimate group, which is not visible here and is copied
-  // before the first beat of the first layer opened after the request. So a commit request, a trip
-  // or a nonzero trim stops both checks until eight more records have arrived (every layer opened
-  // before the request is then recorded), no owed layer is left and the retire marks are used. The
-  // bound then re-arms at the next admission, as it does after a change of reg_budget.
-  logic [3:0] records_q;
+  // layer recorded before an estimate-group copy, or before a trip, is stale until its descriptor
+  // is freed. A commit request, a trip or a nonzero trim stops both checks until no stale layer is
+  // left, nothing is owed and the retire marks are used. The bound then re-arms at the next
+  // admission, as it does after a change of reg_budget.
+  logic [7:0] recorded_q;
+  logic [7:0] stale_q;
+  logic est_req_q;
   logic draining_q;
   logic bound_q;
   logic [191:0] budget_q;
@@ -90,22 +94,29 @@ module mpc_admission_sva (
   wire settled = own_owing_q == '0 && own_billed_q == '0 && own_release_q == '0 && !own_add_apply &&
       !own_dep_valid_q && !own_rel_valid_q && !own_mark_new_valid_q && !own_mark_valid_q &&
       !own_reach_valid_q;
-  wire disturbed = trp_set || reg_dec_commit_req || !trim_zero;
+  wire disturbed = trp_set || reg_dec_commit_req || est_commit_req || !trim_zero;
+  wire [7:0] record_bit = est_rec_valid ? 8'd1 << est_rec_desc : 8'd0;
+  wire [7:0] free_bit = pb_free_valid ? 8'd1 << pb_free_desc : 8'd0;
   wire budget_changed = reg_budget != budget_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      records_q <= 4'(NUM_DESC);
+      recorded_q <= '0;
+      stale_q <= '0;
+      est_req_q <= 1'b0;
       draining_q <= 1'b1;
       bound_q <= 1'b0;
       budget_q <= '0;
       bias_entered_q <= 1'b0;
       bias_pending_q <= 1'b0;
     end else begin
-      if (reg_dec_commit_req) records_q <= '0;
-      else if (est_rec_valid && records_q < 4'(NUM_DESC)) records_q <= records_q + 1'b1;
+      est_req_q <= est_commit_req;
+      recorded_q <= (recorded_q | record_bit) & ~free_bit;
+      if ((est_commit_req && !est_req_q) || trp_set) stale_q <= (stale_q | recorded_q | record_bit) & ~free_bit;
+      else if (est_commit_req) stale_q <= (stale_q | record_bit) & ~free_bit;
+      else stale_q <= stale_q & ~free_bit;
       if (disturbed) draining_q <= 1'b1;
-      else if (settled && records_q == 4'(NUM_DESC)) draining_q <= 1'b0;
+      else if (settled && stale_q == '0) draining_q <= 1'b0;
       if (disturbed || budget_changed) bound_q <= 1'b0;
       else if (adm_admit_any && !draining_q) bound_q <= 1'b1;
       budget_q <= reg_budget;
@@ -231,6 +242,9 @@ endmodule
 
 // the trim is not visible in the admission unit; a build without it has none, and a testbench can
 // name a signal of its own in MPC_SVA_TRIM_ZERO
+`ifndef MPC_SVA_EST_COMMIT
+`define MPC_SVA_EST_COMMIT reg_dec_commit_req
+`endif
 `ifndef MPC_SVA_TRIM_ZERO
 `ifdef MPC_NO_TRIM
 `define MPC_SVA_TRIM_ZERO 1'b1
@@ -255,6 +269,9 @@ bind mpc_admission mpc_admission_sva u_sva (
     .reg_dec_commit_req  (reg_dec_commit_req),
     .trp_set             (trp_set),
     .trim_zero           (`MPC_SVA_TRIM_ZERO),
+    .est_commit_req      (`MPC_SVA_EST_COMMIT),
+    .pb_free_valid       (pb_free_valid),
+    .pb_free_desc        (pb_free_desc),
     .adm_admit           (adm_admit),
     .adm_discard         (adm_discard),
     .adm_dep_valid       (adm_dep_valid),

@@ -24,7 +24,7 @@ module mpc_owed_sva #(
     input logic [      4*ENERGY_W-1:0] own_dep_pulse_q,
     input logic                        own_rel_valid_q,
     input logic [                 2:0] own_rel_desc_q,
-    input logic [      4*ENERGY_W-1:0] own_drop_q,
+    input logic [  4*(ENERGY_W+1)-1:0] own_drop_q,
     input logic [  4*(ENERGY_W+4)-1:0] own_pulse_q,
     input logic [                 7:0] own_pulse_carry_q,
     input logic [8*4*(ENERGY_W+5)-1:0] own_end_q,
@@ -62,10 +62,10 @@ module mpc_owed_sva #(
   logic [NUM_STAGES*WIDE_W-1:0] pulse_wide;
   always_comb begin
     for (int s = 0; s < NUM_STAGES; s++) begin
-      logic [  WIDE_W-1:0] total;
-      logic [ENERGY_W-1:0] rel_pulse;
-      rel_pulse = own_drop_q[s*ENERGY_W+:ENERGY_W] -
-          (own_dep_valid_q ? own_dep_pulse_q[s*ENERGY_W+:ENERGY_W] : '0);
+      logic [WIDE_W-1:0] total;
+      logic [ENERGY_W:0] rel_pulse;
+      rel_pulse = own_drop_q[s*(ENERGY_W+1)+:ENERGY_W+1] -
+          (own_dep_valid_q ? {1'b0, own_dep_pulse_q[s*ENERGY_W+:ENERGY_W]} : '0);
       total = '0;
       for (int d = 0; d < NUM_DESC; d++) begin
         if (own_owing_q[d] && own_dep_valid_q && own_dep_desc_q == 3'(d))

@@ -1628,6 +1628,37 @@ module tb_admission;
     drain("bias retire");
   endtask
 
+  // a bias_w wide enough to reach the high halves of the split queue comparisons, taken past the
+  // retire mark of a freed layer into the bias of the running one
+  task automatic case_bias_wide();
+    int first;
+    longint unsigned g;
+    g = 64'd1 << 40;
+    set_budget(64'd1 << 46);
+    cooldown = 4;
+    defer_max = 4;
+    start_delay_max = 0;
+    free_delay_max = 0;
+    commit_regs();
+    publish(0);
+    first = alloc_tail;
+    push_flat(10, g, 20, 1'b1);
+    push_flat(10, g, 2000, 1'b0);
+    wait_running(first + 1, 200);
+    wait_cycles(2);
+    if (alloc_head <= first) fail("bias wide: first layer not freed while the second runs");
+    expect_bias_owed(2 * g, "bias wide: both layers owe their bias");
+    bias_event(g / 4);
+    wait_cycles(2);
+    expect_bias_owed(2 * g - g / 4, "bias wide: first bias_w from the ended layer");
+    bias_event(g);
+    wait_cycles(2);
+    expect_bias_owed(g - g / 4, "bias wide: second bias_w past the retire mark");
+    drain("bias wide");
+    start_delay_max = 2;
+    free_delay_max  = 2;
+  endtask
+
   // a flushed layer behind a running one returns its pulse energy at once but keeps its bias
   // until it has reached the head, been freed and two bias_w have been taken
   task automatic case_discard_held();
@@ -1711,6 +1742,7 @@ module tb_admission;
     case_reuse(1'b0, 1'b1);
     case_bias_front();
     case_bias_retire();
+    case_bias_wide();
     case_discard_held();
     case_commit_raise();
   endtask
