@@ -3,16 +3,41 @@
 # test there. A row is killed when its test fails. A row whose test is
 # "equivalent" passes when its equivalence proof against the original holds.
 # A row whose copy does not build or whose line no longer holds the old text is
-# reported as such.
+# reported as such, and so is a row whose test already fails on the tree itself.
 set -u
-table=dv/mutants/mutants.tsv
 root=$(pwd)
-work=$root/build/mutants
+
+# table, work folder and row filter
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+case $table in /*) ;; *) table=$root/$table ;; esac
+work=${MUTANT_OUT:-build/mutants}
+case $work in /*) ;; *) work=$root/$work ;; esac
 mkdir -p "$work"
+rm -rf "$work/base" "$work/summary.txt" "$work/base_failed.txt"
+
+rows() {
+  grep -v '^#' "$table" | grep -v '^\s*$' |
+    { if [ -n "${FILTER:-}" ]; then grep -E "$FILTER"; else cat; fi; }
+}
+
+lists=$(ls dv/*.list dv/unit/*/tests.list)
+
+# every named test must pass on the tree itself, or its kills mean nothing
+tests=$(rows | cut -f7 | grep -vx equivalent | sort -u | paste -sd'|')
+if [ -n "$tests" ]; then
+  TEST_OUT=$work/base FILTER="^($tests) " JOBS=${JOBS:-$(nproc)} \
+    bash tools/run_tests.sh $lists >"$work/base.log" 2>&1
+  grep '^FAIL ' "$work/base/summary.txt" | awk '{print $2}' >"$work/base_failed.txt"
+fi
+touch "$work/base_failed.txt"
 
 run_row() {
   local id=$1 unit=$2 file=$3 line=$4 kind=$5 op=$6 test=$7 old=$8 new=$9
   local copy=$work/$id
+  if [ "$test" != "equivalent" ] && grep -qE "^($test)\$" "$work/base_failed.txt"; then
+    echo "BASEFAIL $id $unit $test"
+    return
+  fi
   rm -rf "$copy"
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
@@ -31,9 +56,17 @@ run_row() {
     fi
     line=$found
   fi
+  # the proof reads the unchanged design from here
+  mkdir -p "$copy/build/original"
+  cp -r "$copy/rtl" "$copy/build/original/"
   local indent
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
   NEW_TEXT="$indent$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW_TEXT} . "\n" }' "$copy/$file"
+  if ! (cd "$copy" && slang -q -f rtl/mpc.f --top mpc_top) >"$copy.log" 2>&1; then
+    echo "NOBUILD $id $file:$line"
+    rm -rf "$copy"
+    return
+  fi
   if [ "$test" = "equivalent" ]; then
     # the original and the mutated unit are proved equal
     if (cd "$copy" && eqy -j 2 -f "dv/mutants/equiv/$id.eqy" -d "build/equiv_$id") >"$copy.log" 2>&1; then
@@ -44,31 +77,27 @@ run_row() {
     rm -rf "$copy"
     return
   fi
-  local lists
-  lists=$(cd "$copy" && ls dv/*.list dv/unit/*/tests.list 2>/dev/null)
   if (cd "$copy" && FILTER="^$test " JOBS=1 bash tools/run_tests.sh $lists) >"$copy.log" 2>&1; then
     echo "SURVIVED $id $unit $test"
   elif grep -q "0 passed, 0 failed" "$copy.log"; then
     echo "NOTEST $id $unit $test"
-  elif grep -qiE "syntax error|error: .*(undeclared|unknown|expected)" "$copy/build/test/$test.log" 2>/dev/null; then
-    echo "NOBUILD $id $file:$line"
   else
     echo "KILLED $id $unit $test"
   fi
   rm -rf "$copy"
 }
 export -f run_row
-export root work
+export root work table lists
 
-grep -v '^#' "$table" | grep -v '^\s*$' |
-  { if [ -n "${FILTER:-}" ]; then grep -E "$FILTER"; else cat; fi; } |
-  while IFS=$'\t' read -r id unit file line kind op test old new; do
-    printf '%s\0' "$id" "$unit" "$file" "$line" "$kind" "$op" "$test" "$old" "$new"
-  done | xargs -0 -n 9 -P "${JOBS:-$(nproc)}" bash -c 'run_row "$@"' _ | tee "$work/summary.txt"
+rows | while IFS=$'\t' read -r id unit file line kind op test old new; do
+  printf '%s\0' "$id" "$unit" "$file" "$line" "$kind" "$op" "$test" "$old" "$new"
+done | xargs -0 -n 9 -P "${JOBS:-$(nproc)}" bash -c 'run_row "$@"' _ | tee "$work/summary.txt"
 
 # a row that printed no result counts as failed
-rows=$(grep -v '^#' "$table" | grep -v '^\s*$' | { if [ -n "${FILTER:-}" ]; then grep -E "$FILTER"; else cat; fi; } | wc -l)
-killed=$(grep -cE '^(KILLED|EQUIVALENT) ' "$work/summary.txt")
-other=$((rows - killed))
-echo "$killed passed, $other failed"
-[ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
+total=$(rows | wc -l)
+passed=$(grep -cE '^(KILLED|EQUIVALENT) ' "$work/summary.txt")
+killed=$(grep -c '^KILLED ' "$work/summary.txt")
+equivalent=$(grep -c '^EQUIVALENT ' "$work/summary.txt")
+echo "mutants: $total rows, $killed killed, $equivalent equivalent"
+echo "$passed passed, $((total - passed)) failed"
+[ "$passed" -eq "$total" ] && [ "$passed" -gt 0 ]
