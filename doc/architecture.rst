@@ -144,7 +144,9 @@ reset.
        discarded and drops up to the next shot header if it is still in that shot.
    * - ``adm_dep_valid``, ``adm_dep_pulse``
      - a layer's pulse energy, sent in the cycle after its ``pb_end``. In that cycle it is still in
-       O. From the next cycle on it is in D and no longer in O.
+       O. From the next cycle on it is in D and no longer in O. ``adm_dep_pulse`` is zero in every
+       other cycle, so the thermal model adds it without a select, and ``adm_dep_valid`` is kept
+       for the checkers and the testbench.
    * - ``thm_model``, ``thm_pend``, ``thm_publish``
      - M and D, registered and changing together. ``thm_publish`` marks the first cycle of a new
        M.
@@ -309,6 +311,13 @@ The fetcher and the window add the size of the last read at the start of the nex
 adder follows the fetch pick. Whether a read comes within four entries of the closed end is
 decided by comparing the row of its index with the row of the closed end and the row below it,
 without a subtraction.
+
+An underrun is judged in the last cycle of a layer that ends without a stop, when no decided layer
+is waiting in the start stages. Discarded layers are retired at the head one per cycle, so a run of
+them can still stand ahead of the next layer at that point. The check therefore looks past them to
+the first undecided layer that is not discarded, testing every descriptor at once against the
+descriptors between it and the head, and counts an underrun when that layer has been opened but not
+admitted.
 
 Wake scheduler
 ~~~~~~~~~~~~~~

@@ -1,8 +1,10 @@
 `verilator_config
 // the include files hold the shared constants, and each module uses only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
-// the stop flag of a layer end is read only by the bound checkers and the testbench
+// the stop flag of a layer end and the deposit strobe are read only by the bound checkers and
+// the testbench
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mpc_top.v" -match "*pb_end_stopped*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mpc_top.v" -match "*'adm_dep_valid'*"
 // a build without the log leaves the log's event and control nets without a reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mpc_top.v" -match "*_log_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mpc_top.v" -match "*'reg_time'*"

@@ -293,12 +293,15 @@ module mpc_owed #(
       own_dep_valid_q <= 1'b0;
       own_rel_valid_q <= 1'b0;
       own_drop_q <= {(NUM_STAGES * DROP_W) {1'b0}};
+      own_dep_pulse_q <= {STAGE_W{1'b0}};
     end else begin
       own_pulse_q <= own_pulse_next;
       own_pulse_carry_q <= own_pulse_carry_next;
       own_drop_q <= own_drop_next;
       own_add_valid_q <= adm_admit_load;
       own_dep_valid_q <= pb_end_valid;
+      // zero outside a deposit, so the window sums add it without a select
+      own_dep_pulse_q <= own_dep_load;
       own_rel_valid_q <= own_release_load;
     end
   end
@@ -310,8 +313,7 @@ module mpc_owed #(
     own_add_pulse_q <= adm_rec_pulse[adm_dec_desc*STAGE_W+:STAGE_W] & {STAGE_W{adm_admit_load}};
     own_add_bias_q  <= adm_rec_bias[adm_dec_desc*STAGE_W+:STAGE_W];
     if (pb_end_valid) begin
-      own_dep_desc_q  <= pb_end_desc;
-      own_dep_pulse_q <= adm_rec_pulse[pb_end_desc*STAGE_W+:STAGE_W];
+      own_dep_desc_q <= pb_end_desc;
     end
     if (own_release_load) own_rel_desc_q <= own_release_desc;
   end

@@ -4,7 +4,6 @@ module mpc_thermal #(
 ) (
     clk,
     rst_n,
-    adm_dep_valid,
     adm_dep_pulse,
     gen_power_en,
     therm_valid,
@@ -39,7 +38,6 @@ module mpc_thermal #(
 
   input wire clk;
   input wire rst_n;
-  input wire adm_dep_valid;
   input wire [STAGE_E_W-1:0] adm_dep_pulse;
   input wire [NUM_CH-1:0] gen_power_en;
   input wire therm_valid;
@@ -157,7 +155,6 @@ module mpc_thermal #(
           .window_close(window_close),
           .pass_valid  (thm_pass_valid_q),
           .step        (thm_cycle_q),
-          .dep_valid   (adm_dep_valid),
           .dep_energy  (adm_dep_pulse[s*E_W+:E_W]),
           .awake_xy    (thm_awake_xy_proc_q),
           .awake_flux  (thm_awake_flux_proc_q),

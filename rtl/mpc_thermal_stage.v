@@ -7,7 +7,6 @@ module mpc_thermal_stage #(
     window_close,
     pass_valid,
     step,
-    dep_valid,
     dep_energy,
     awake_xy,
     awake_flux,
@@ -97,7 +96,6 @@ module mpc_thermal_stage #(
   input wire window_close;
   input wire pass_valid;
   input wire [WINDOW_LOG2-1:0] step;
-  input wire dep_valid;
   input wire [E_W-1:0] dep_energy;
   input wire [AWAKE_W-1:0] awake_xy;
   input wire [AWAKE_W-1:0] awake_flux;
@@ -211,8 +209,18 @@ module mpc_thermal_stage #(
   reg [TRIM_W-1:0] trim_next;
 
   wire publish_now = pass_valid && (step == STEP_PUBLISH);
-  wire [E_W-1:0] dep_add = dep_valid ? dep_energy : {E_W{1'b0}};
-  wire window_start = (step == {WINDOW_LOG2{1'b0}});
+  // the deposit is zero outside adm_dep_valid
+  wire [E_W-1:0] dep_add = dep_energy;
+  // the window start is decoded a cycle ahead, because its select fans out over the open sum
+  reg window_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_start <= 1'b1;
+    end else begin
+      window_start <= (step == {WINDOW_LOG2{1'b1}});
+    end
+  end
   wire [E_W-1:0] open_base = window_start ? {E_W{1'b0}} : thm_open_q;
   wire [E_W-1:0] open_next;
 
@@ -223,6 +231,18 @@ module mpc_thermal_stage #(
       .a  (open_base),
       .b  (dep_add),
       .sum(open_next)
+  );
+
+  // a publish never falls in window cycle 0, so D takes the open sum from its own adder and the
+  // window-start decode stays off the path into D
+  wire [E_W-1:0] publish_open;
+
+  mpc_sat_add #(
+      .WIDTH(E_W)
+  ) u_publish_add (
+      .a  (thm_open_q),
+      .b  (dep_add),
+      .sum(publish_open)
   );
 
   wire [E_W+1:0] pend_sum = {2'b00, thm_pend_q} + {2'b00, dep_add} + {2'b00, thm_pend_bias_q};
@@ -259,7 +279,7 @@ module mpc_thermal_stage #(
       end
 
       if (publish_now) begin
-        thm_pend_q <= open_next;
+        thm_pend_q <= publish_open;
       end else if (|pend_sum[E_W+1:E_W]) begin
         thm_pend_q <= E_MAX;
       end else begin

@@ -448,7 +448,6 @@ module mpc_top #(
   ) u_thermal (
       .clk           (clk),
       .rst_n         (rst_sync_n),
-      .adm_dep_valid (adm_dep_valid),
       .adm_dep_pulse (adm_dep_pulse),
       .gen_power_en  (gen_power_en),
       .therm_valid   (therm_valid),

@@ -137,6 +137,11 @@ module mpc_owed_sva #(
       !own_add_valid_q && !own_dep_valid_q && !own_rel_valid_q;
   wire marks_used = !own_mark_new_valid_q && !own_mark_valid_q && !own_reach_valid_q;
 
+  // the thermal model adds the deposit without a select
+  a_deposit_zero_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      !own_dep_valid_q |-> own_dep_pulse_q == '0);
+
   // pulse energy owed
   a_pulse_matches_table :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) pulse_wide == pulse_sum);

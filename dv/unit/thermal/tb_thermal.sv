@@ -378,7 +378,7 @@ module tb_thermal;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic adm_dep_valid;
-  logic [191:0] adm_dep_pulse;
+  logic [191:0] adm_dep_pulse = '0;
   logic [63:0] gen_power_en;
   logic therm_valid;
   logic [1:0] therm_stage;
@@ -423,7 +423,6 @@ module tb_thermal;
       ) u_dut (
           .clk(clk),
           .rst_n(rst_n),
-          .adm_dep_valid(adm_dep_valid),
           .adm_dep_pulse(adm_dep_pulse),
           .gen_power_en(gen_power_en),
           .therm_valid(therm_valid),
@@ -539,6 +538,7 @@ module tb_thermal;
     @(negedge clk);
     cyc++;
     adm_dep_valid = 1'b0;
+    adm_dep_pulse = '0;
     therm_valid   = 1'b0;
     if (cyc > MAX_CYCLES) $fatal(1, "watchdog: %0d cycles", cyc);
     for (int g = 0; g < NUM_CFG; g++) begin
