@@ -22,6 +22,10 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(abspath $(dir $(DESIGN_CONFIG))macro_place.tcl)
 
+# hold is repaired with a small margin for the change after routing; at 20 ps the repair ran
+# out of buffers
+export HOLD_SLACK_MARGIN = 5
+
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))pnr_slack.tcl)
 
 export NUM_CORES := $(shell nproc)
