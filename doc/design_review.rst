@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through the plan and reported only faults they could show. A second
 reading of the plan added cases S1 to S5. The specification as changed for S1 to S5 was then
-reviewed again in the same way, which gave A1 to A14. Each row gives the failing case, its
+reviewed again in the same way, which gave A1 to A14. A review of the finished design found C1
+to C3, and the specification as changed for C1 and C2 was read by one further reviewer, who saw
+only the requirements and the changed sections and gave B1 to B12. Each row gives the failing case, its
 severity, the fix now in the design, or the reason for none, and the test or run that covers
 it.
 
@@ -218,8 +220,9 @@ it.
    * - A12
      - At a layer change, the last window of the ended layer's bias is in no term for a few cycles and is then subtracted from the next layer as well.
      - minor
-     - No change. The under-count is bounded by two windows of bias and is specified.
-     - none, no change
+     - Fixed by C1. Bias is taken from the front of the owed queue, and a freed layer's
+       remainder leaves only with the second bias_w after its free.
+     - ``word_layer_change_edge``, ``a_budget_bound``
    * - A13
      - A flush or trip that discards seven admitted layers cannot release their owed energy in one cycle at 450 MHz.
      - minor
@@ -230,3 +233,115 @@ it.
      - minor
      - No change. No generator can be powered in that time, because no wake is issued in the first 32 cycles. The exception is specified.
      - none, no change
+   * - C1
+     - The projection can under-count. Bias is attributed by window, so at a layer change it
+       misses up to two windows of bias, and overlapping wake windows let the limiter delay a
+       layer past its nominal start while its generators stay awake longer than its estimate.
+       A layer admitted at a budget's edge then takes the stage over its budget.
+     - serious
+     - Wakes are planned one layer at a time from exact expected starts, so a layer starts within
+       LEAD + W + 8 cycles of its first wake and B bounds the cycles charged to it. G rounds up
+       and adds one LSB per window. Bias is taken from the front of a queue of the admitted
+       layers' estimates, and a freed layer's remainder leaves with the second bias_w after its
+       free. The budget invariant is specified and asserted.
+     - ``word_wake_overlap_edge``, ``word_layer_change_edge``, ``wake_queued_wakes``,
+       ``wake_ahead_waiting``, ``a_budget_bound``, ``a_bias_covered``,
+       ``a_start_within_window``, ``a_power_charged`` (assertions in every test)
+   * - C2
+     - A COMMIT waits until every layer before it has had its first decision. Behind a deferred
+       layer the stream stalls for up to DEFER_MAX x COOLDOWN cycles, and a budget raised to
+       release the deferred shot cannot reach it.
+     - serious
+     - The shadowed registers form an estimate group, copied at a stream layer boundary once the
+       estimator has drained, and a decision group, copied between two evaluations. No copy
+       waits for a decision.
+     - ``word_commit_deferred``, ``word_budget_mid_layer``, ``commit_mid_layer``,
+       ``a_commit_between_evaluations``
+   * - C3
+     - The admission unit and the register block are past the split size.
+     - minor
+     - Owed energy moved to ``mpc_owed`` and the shadowed parameters with the commit to
+       ``mpc_shadow``, each with its own checker.
+     - ``admission_directed``, ``admission_random_1`` to ``admission_random_4``, ``registers``
+   * - B1
+     - Several short layers are freed between two takes of bias_w, and the rule that both later
+       takes are "taken from it first" cannot hold for all of them, so remainders pile up.
+     - serious
+     - Wording. The remainders of every layer freed before the previous take leave together at
+       the next take, which the two cumulative counters of the queue already did.
+     - ``admission_directed``, ``a_mark_retires``
+   * - B2
+     - Dense short layers on generators that never sleep are each charged LEAD + W + 10 cycles
+       of bias on top of their length, and a freed entry waits up to two windows, so a dense
+       calibration sweep can be deferred for bias that is never drawn.
+     - serious
+     - No change. The estimate stays a bound for every layer alone, which the invariant needs.
+       Listed in the README as a known limitation.
+     - none, no change
+   * - B3
+     - A publish raises M + D + O when M is taken as the second section's state alone.
+     - serious
+     - Not a fault of the design. M is the sum of both sections and the trim, so a publish
+       never raises M + D (section Update).
+     - ``a_budget_bound`` (word tests with the second section)
+   * - B4
+     - A flush that discards a layer under evaluation can leave its energy owed, and the
+       specification named no release for a trip-stopped layer.
+     - serious
+     - The specification lists every discard of an admitted layer (flush and trip abort) and
+       says that a discard cancels an evaluation under way, as the decision stage already did.
+       A stopped layer deposits its whole E.
+     - ``admission_directed``, ``word_trip_owed``, ``a_owed_zero_when_nothing_owed``
+   * - B5
+     - A grant in flight for a layer discarded in the same cycle powers a generator that no
+       layer uses and that is never gated.
+     - serious
+     - No change needed. A grant to a killed layer is suppressed in its discard cycle, and the
+       gating event clears the power state of granted generators. Every powered generator must
+       be charged to a layer.
+     - ``a_power_charged`` (every test)
+   * - B6
+     - Software writes new budgets and coefficients while the estimate copy of an earlier commit
+       waits, and the estimate copy then pairs new coefficients with old budgets.
+     - serious
+     - A write to a shadowed register while a commit is pending completes with PSLVERR and
+       changes nothing.
+     - ``word_budget_mid_layer``, ``ap_shadow_write_refused`` (every test)
+   * - B7
+     - The estimate copy waits for the open layer's last beat, which can wait for room in the
+       queue behind a deferred layer.
+     - minor
+     - The specification says so. The decision copy never waits, so a raised budget still
+       releases the deferred layer.
+     - ``word_commit_deferred``
+   * - B8
+     - The decision-copy bound depends on the evaluation length, and the first-decision bound
+       did not say whether its two extensions add.
+     - minor
+     - Each extension is up to eight cycles and they add.
+     - ``mpc_top_sva`` first-decision bound (every top-level test)
+   * - B9
+     - With BUDGET = 2^48 - 1 a saturated projection passes.
+     - minor
+     - Not a fault. The projection is formed one bit wider than its terms without saturation.
+     - ``word_full_scale``
+   * - B10
+     - After a commit of biases or LEAD the specification did not say when the invariant holds
+       again.
+     - minor
+     - It holds again once every layer admitted before the change has been freed and two bias_w
+       have been taken. The assertion re-arms under that condition.
+     - ``a_budget_bound``
+   * - B11
+     - With the trim on, an empty layer can be deferred and finally abort its shot.
+     - minor
+     - No change. An empty layer is decided like any other, so the layers of a shot keep their
+       order.
+     - none, no change
+   * - B12
+     - A stopped layer is charged for two cycles after the stop while power may fall later, and
+       the specification said nothing of reset for the new state.
+     - minor
+     - A reset clears O, the queue, every grant and a pending commit. Every powered generator
+       must be charged to a layer, including after a trip stop.
+     - ``a_power_charged`` (trip tests)

@@ -33,10 +33,38 @@ Two reference models give the expected values:
   bit-exact, when the float distance passes 2^-16 of full scale, or when a decision differs from
   the float model outside a margin of 2^-12 of the budget. Decisions inside that margin are listed.
 
-The owed energy in ``check_trace.py`` is a queue of bias estimates in stream order, built with
-the earliest and with the latest timing that the interface allows, and a decision must match one
-of the two. A trace with the option ``invariant`` is also checked in every cycle after the first
-admission for M + D + O <= BUDGET, with the published M, the observed D and the earliest O.
+``check_trace.py`` replays the intake from the accepted beats with every format rule, the flushes
+written on the APB port and the aborts, so it knows which headers took descriptors, which pulses
+each layer wrote and how each layer ended. A budget abort is taken from the discard bit or from
+the abort entry in the log, and a trip abort from a layer that ends before T + length - 1 or that
+a trip abort entry names. As in the path check, beats of an aborted shot accepted within eight
+cycles of the abort are judged by the records. E and G of every record, also of a layer closed
+as discarded, must match the pulses it wrote, LIFETIME must match every written pulse, and a
+layer stopped by a trip must deposit its whole E when it stops. The trace also records the falls
+of ``gen_drive_en``, and each stop must be followed by one within four cycles, with no layer
+running through it. A beat accepted from the second cycle after ENABLE was cleared fails the
+test.
+
+The owed energy is a queue of bias estimates in stream order, built with the earliest and with
+the latest timing that the interface allows, and a decision must match one of the two. When a
+flush or trip abort discards an admitted layer that has not started, its E leaves O between the
+cycle before its discard bit and eight cycles after it. Its bias stays in the queue until the
+layer is freed, which is when every layer ahead has been freed, and leaves with the second
+bias_w after that. A discard whose bit was lost at the head of the queue is placed between its
+cause and the stamp of its log entry. A trace with the option ``invariant`` is also checked in
+every cycle after the first admission for M + D + O <= BUDGET, with the published M, the observed
+D and the earliest O.
+
+A reset splits the trace. TIME starts again from zero, and the checker starts every model again
+from the reset values. The part before the reset is checked up to it without LIFETIME, and a
+decision after the last log entry read before the reset is not timed, because the reset loses
+the entries still held in the block. ``word_reset_traffic`` (in dv/tests_long.list) runs tight
+budgets through a reset with beats still arriving.
+
+The interface gives no bound for a re-evaluation. The checker requires it within 40 cycles after
+it became due, which is the first-decision bound with one commit copy, and has seen at most 9.
+A deferral entry is stamped up to two cycles after the deferral, so a publish in those cycles may
+come before the deferral, and the layer is then due only after the next publish.
 ``word_wake_overlap_edge`` queues three layers of 16 sleeping generators behind a running layer,
 and ``word_layer_change_edge`` starts a short layer in mid-window straight after a long one and
 offers a layer one LSB over the edge as the long one ends. Both admit layers exactly on or one LSB
@@ -186,9 +214,12 @@ Each cover point below is the case of the directed tests named beside it.
 Mutants
 -------
 
-dv/mutants/mutants.tsv holds 30 one-line RTL faults, which are deliberate test bugs applied to a
-copy of the tree and never to the design. ``draw.py`` draws their lines with shuf, half in control
-logic, and picks each fault from a fixed list of operators. ``run.sh`` applies each row and runs the
-test named in the row, which must fail. A row whose fault does not change behaviour is instead
-proved equivalent to the design by an equivalence proof in dv/mutants/equiv, and its test column
-reads ``equivalent``.
+dv/mutants/mutants.tsv holds 41 one-line RTL faults, which are deliberate test bugs applied to a
+copy of the tree and never to the design. ``draw.py`` draws them with a fixed seed per unit from
+decision logic only (comparators, state updates, arithmetic, handshake and ordering conditions),
+never from loop bounds, index widths or reset polarity, and gives each unit a share in proportion
+to its logic. ``run.sh`` first checks that the test named in each row passes on the unchanged
+tree, then applies the row to a copy and runs that one test, which must fail. A row whose fault
+changes nothing is proved equivalent by an equivalence proof in dv/mutants/equiv, does not count
+toward its unit's share, and is replaced by the next draw. The table's header lists the rows
+replaced and why.
