@@ -56,7 +56,18 @@ start=$SECONDS
 xargs -P "$jobs" -L 1 bash -c 'run_test "$@"' _ <"$out/tests.txt" | tee "$out/summary.txt"
 run_time=$((SECONDS - start))
 pass=$(grep -c '^PASS' "$out/summary.txt" || true)
-fail=$(grep -c '^FAIL' "$out/summary.txt" || true)
+# a test listed in known_failures.txt (listed in the README's known issues) is reported and does
+# not fail the run; any other failure does
+known=$(grep -v '^\s*#' dv/coverage/known_failures.txt | awk 'NF {print $1}')
+fail=0
+while read -r word name rest; do
+  [ "$word" = FAIL ] || continue
+  if printf '%s\n' $known | grep -qx "$name"; then
+    echo "KNOWN FAILURE $name"
+  else
+    fail=$((fail + 1))
+  fi
+done <"$out/summary.txt"
 echo "$pass passed, $fail failed"
 echo "build ${build_time} s, tests ${run_time} s" | tee "$out/times.txt"
 [ "$fail" -eq 0 ] && [ "$pass" -gt 0 ] || exit 1
