@@ -959,9 +959,9 @@ FLUSH
 ~~~~~
 
 Writing 1 to CTRL.FLUSH flushes the schedule in the first cycle after the write. Every layer that
-has not started is discarded, whether decided, deferred or still arriving, and everything it
-owes leaves O. If the intake is in a layer, it closes that layer as discarded, and in either case
-it drops beats up to the next shot header. A beat accepted in the flush cycle is flushed with
+has not started is discarded, whether decided, deferred or still arriving, and what it owes
+leaves O as set out under "Owed energy". If the intake is in a layer, it closes that layer as
+discarded, and in either case it drops beats up to the next shot header. A beat accepted in the flush cycle is flushed with
 the rest, even a shot header, which then starts no shot. The running layer plays to its end. A
 flush increments ABORTED once and writes one abort entry with cause flush, carrying the shot id
 of the last layer estimated before the flush and tag 0.

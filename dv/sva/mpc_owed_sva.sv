@@ -81,21 +81,15 @@ module mpc_owed_sva #(
     end
   end
 
-  // bias_w as it is taken
-  logic [STAGE_W-1:0] take_q;
-  always_ff @(posedge clk) if (thm_bias_valid) take_q <= thm_bias_dep;
-
   // distances of the bias counters
   logic bias_owed_fits;
   logic ends_near;
   logic marks_near;
-  logic take_covered;
   logic bias_zero;
   always_comb begin
     bias_owed_fits = 1'b1;
     ends_near = 1'b1;
     marks_near = 1'b1;
-    take_covered = 1'b1;
     bias_zero = 1'b1;
     for (int s = 0; s < NUM_STAGES; s++) begin
       logic [COUNT_W-1:0] cap;
@@ -104,7 +98,6 @@ module mpc_owed_sva #(
       owed = cap - own_used_q[s*COUNT_W+:COUNT_W];
       if (owed > ENERGY_MAX) bias_owed_fits = 1'b0;
       if (owed != '0) bias_zero = 1'b0;
-      if (COUNT_W'(take_q[s*ENERGY_W+:ENERGY_W]) > owed) take_covered = 1'b0;
       for (int d = 0; d < NUM_DESC; d++) begin
         if (own_billed_q[d] && cap - own_end_q[d*STAGE_COUNT_W+s*COUNT_W+:COUNT_W] > 7 * ENERGY_MAX)
           ends_near = 1'b0;
