@@ -215,8 +215,11 @@ endtask
 
 // aborts through the budget
 
-task automatic setup_abort_budget();
+// the cheap channels carry energy on stage 1, whose budget stays open, so the record of a layer
+// that the abort cuts shows which of its pulses were written
+task automatic setup_abort_budget(input int cheap[$]);
   set_coef(0, 0, 18'h3FFFF);
+  foreach (cheap[i]) set_coef(1, cheap[i], 18'd1);
   reg_write(ADDR_DEFER_MAX, 32'd1);
   reg_write(ADDR_COOLDOWN, 32'd16);
   set_budget(0, 48'd100000);
@@ -226,23 +229,28 @@ endtask
 task automatic test_abort_next_layer(input bit next_shot);
   int cheap[$];
   int costly[$];
+  int headers;
+  int layer;
   logic [31:0] counter;
   clean_start();
   start_log_drain();
-  setup_abort_budget();
-  expect_all_admitted = 1'b0;
-  check_lifetime = 1'b0;
   cheap = '{1, 2, 3, 4};
   costly = '{0};
+  setup_abort_budget(cheap);
+  expect_all_admitted = 1'b0;
   expect_budget_abort(20, 2);
   push_shot(20);
   push_grid_layer(1, 30, 8, cheap);
   push_grid_layer(2, 30, 4, costly, 1, 4);
   wait_stream_drained();
-  u_src.gap_percent = 90;
+
+  // headers at full rate, pulses of layer 3 slowly, so the abort meets layer 3 in every seed
+  headers = u_src.accepted_cycle.size() + (next_shot ? 2 : 1);
   if (next_shot) push_shot(21);
   push_grid_layer(3, 300, 200, cheap);
   push_grid_layer(4, 30, 8, cheap);
+  while (u_src.accepted_cycle.size() < headers) @(posedge clk);
+  u_src.gap_percent = 90;
   wait_stream_drained();
   u_src.gap_percent = 0;
   push_shot(22);
@@ -251,17 +259,24 @@ task automatic test_abort_next_layer(input bit next_shot);
   reg_read(ADDR_CNT_ABORTED, counter);
   check_value("ABORTED", counter, 1);
 
-  // the abort must have met layer 3 while it was still arriving
+  // the abort is decided up to four cycles before the stamp of its entry, and layer 3 must be
+  // open across that span: the abort cuts it in the same shot, and it plays in the next shot
+  layer = find_layer(next_shot ? 16'd21 : 16'd20, 16'd3);
+  if (layer < 0) fail("layer 3 took no descriptor");
   foreach (log_entries[i]) begin
-    if (entry_kind(log_entries[i]) == LOG_KIND_ABORT && entry_cause(log_entries[i]) == CAUSE_BUDGET) begin
-      longint abort_cycle;
-      int layer;
-      abort_cycle = longint'(log_entries[i][47:0]) + reset_end_cycle;
-      layer = find_layer(next_shot ? 16'd21 : 16'd20, 16'd3);
-      if (layer >= 0 && !(mpc_ref_pkg::layers[layer].header_cycle < abort_cycle &&
-                          mpc_ref_pkg::layers[layer].close_cycle > abort_cycle))
-        fail($sformatf("abort in cycle %0d missed layer 3 (cycles %0d to %0d)", abort_cycle,
-                       mpc_ref_pkg::layers[layer].header_cycle, mpc_ref_pkg::layers[layer].close_cycle));
+    if (layer >= 0 && entry_kind(log_entries[i]) == LOG_KIND_ABORT &&
+        entry_cause(log_entries[i]) == CAUSE_BUDGET) begin
+      ref_layer_t item;
+      longint stamp;
+      bit missed;
+      item = mpc_ref_pkg::layers[layer];
+      stamp = longint'(log_entries[i][47:0]) + reset_end_cycle;
+      missed = item.header_cycle >= stamp - 4;
+      if (next_shot) missed |= item.state != LAYER_CLOSED || item.close_cycle <= stamp;
+      else missed |= item.state != LAYER_CUT;
+      if (missed)
+        fail($sformatf("abort decided in cycles %0d to %0d missed layer 3 (%s, cycles %0d to %0d)",
+                       stamp - 4, stamp, item.state.name(), item.header_cycle, item.close_cycle));
     end
   end
 endtask
