@@ -14,6 +14,7 @@ module mpc_admission_sva (
     input logic         reg_dec_commit_req,
     input logic         trp_set,
     input logic         trim_zero,
+    input logic         bias_kept,
     input logic         est_commit_req,
     input logic         pb_free_valid,
     input logic [  2:0] pb_free_desc,
@@ -76,15 +77,16 @@ module mpc_admission_sva (
   localparam int SUM_W = E_W + 4;
 
   // budget bound and bias cover
-  // The bound needs a zero trim and the bias and LEAD that the owed layers were estimated with. A
-  // layer recorded before an estimate-group copy, or before a trip, is stale until its descriptor
-  // is freed. A commit request, a trip or a nonzero trim stops both checks until no stale layer is
-  // left, nothing is owed and the retire marks are used. The bound then re-arms at the next
-  // admission, as it does after a change of reg_budget.
+  // A layer recorded before an estimate-group copy, or before a trip, is stale until its descriptor
+  // is freed, and its remainder leaves OB with the second take after that. Both checks stop at an
+  // estimate commit request or a trip until no stale layer is left and two takes have followed.
+  // A nonzero trim or a change of reg_budget stops only the bound, which re-arms at the next
+  // admission because every admission re-establishes it.
   logic [7:0] recorded_q;
   logic [7:0] stale_q;
   logic est_req_q;
   logic draining_q;
+  logic [1:0] takes_q;
   logic bound_q;
   logic [191:0] budget_q;
   logic bias_entered_q;
@@ -94,7 +96,7 @@ module mpc_admission_sva (
   wire settled = own_owing_q == '0 && own_billed_q == '0 && own_release_q == '0 && !own_add_apply &&
       !own_dep_valid_q && !own_rel_valid_q && !own_mark_new_valid_q && !own_mark_valid_q &&
       !own_reach_valid_q;
-  wire disturbed = trp_set || reg_dec_commit_req || est_commit_req || !trim_zero;
+  wire stale_cause = trp_set || est_commit_req || !bias_kept;
   wire [7:0] record_bit = est_rec_valid ? 8'd1 << est_rec_desc : 8'd0;
   wire [7:0] free_bit = pb_free_valid ? 8'd1 << pb_free_desc : 8'd0;
   wire budget_changed = reg_budget != budget_q;
@@ -105,6 +107,7 @@ module mpc_admission_sva (
       stale_q <= '0;
       est_req_q <= 1'b0;
       draining_q <= 1'b1;
+      takes_q <= '0;
       bound_q <= 1'b0;
       budget_q <= '0;
       bias_entered_q <= 1'b0;
@@ -115,9 +118,11 @@ module mpc_admission_sva (
       if ((est_commit_req && !est_req_q) || trp_set) stale_q <= (stale_q | recorded_q | record_bit) & ~free_bit;
       else if (est_commit_req) stale_q <= (stale_q | record_bit) & ~free_bit;
       else stale_q <= stale_q & ~free_bit;
-      if (disturbed) draining_q <= 1'b1;
-      else if (settled && stale_q == '0) draining_q <= 1'b0;
-      if (disturbed || budget_changed) bound_q <= 1'b0;
+      if (stale_cause || stale_q != '0) takes_q <= '0;
+      else if (own_take_valid_q && takes_q != 2'd2) takes_q <= takes_q + 2'd1;
+      if (stale_cause) draining_q <= 1'b1;
+      else if (stale_q == '0 && (settled || takes_q == 2'd2)) draining_q <= 1'b0;
+      if (stale_cause || !trim_zero || budget_changed) bound_q <= 1'b0;
       else if (adm_admit_any && !draining_q) bound_q <= 1'b1;
       budget_q <= reg_budget;
       if (thm_bias_valid) take_q <= thm_bias_dep;
@@ -152,6 +157,20 @@ module mpc_admission_sva (
   a_bias_covered :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
       own_take_valid_q && !draining_q |-> take_covered);
+
+  // how often the two checks were armed
+  int bound_cycles;
+  int bound_admits;
+  int covered_takes;
+  always_ff @(posedge clk) begin
+    if (rst_n && sva_armed_q && bound_q) bound_cycles <= bound_cycles + 1;
+    if (rst_n && sva_armed_q && bound_q && adm_admit_any) bound_admits <= bound_admits + 1;
+    if (rst_n && sva_armed_q && own_take_valid_q && !draining_q) covered_takes <= covered_takes + 1;
+  end
+
+  final
+    $display("mpc_admission_sva: budget bound armed in %0d cycles and at %0d admissions, bias cover at %0d takes",
+             bound_cycles, bound_admits, covered_takes);
 
   // decision bits
   a_admit_discard_exclusive :
@@ -241,9 +260,13 @@ module mpc_admission_sva (
 endmodule
 
 // the trim is not visible in the admission unit; a build without it has none, and a testbench can
-// name a signal of its own in MPC_SVA_TRIM_ZERO
+// name a signal of its own in MPC_SVA_TRIM_ZERO, and in MPC_SVA_BIAS_KEPT one that is low while its
+// bias takes do not follow the wake rule
 `ifndef MPC_SVA_EST_COMMIT
 `define MPC_SVA_EST_COMMIT reg_dec_commit_req
+`endif
+`ifndef MPC_SVA_BIAS_KEPT
+`define MPC_SVA_BIAS_KEPT 1'b1
 `endif
 `ifndef MPC_SVA_TRIM_ZERO
 `ifdef MPC_NO_TRIM
@@ -269,6 +292,7 @@ bind mpc_admission mpc_admission_sva u_sva (
     .reg_dec_commit_req  (reg_dec_commit_req),
     .trp_set             (trp_set),
     .trim_zero           (`MPC_SVA_TRIM_ZERO),
+    .bias_kept           (`MPC_SVA_BIAS_KEPT),
     .est_commit_req      (`MPC_SVA_EST_COMMIT),
     .pb_free_valid       (pb_free_valid),
     .pb_free_desc        (pb_free_desc),
