@@ -385,8 +385,8 @@ module mpc_playback (
     end
   end
 
-  // the stop is reported in the first trip cycle, so pb_end is not registered
-  wire stop = trp_active && pb_run_q && !pb_end_q;
+  // the stop comes in the first trip cycle, a layer's last included, so pb_end is not registered
+  wire stop = trp_active && pb_run_q;
   wire end_now = pb_end_q || stop;
   wire [LEN_W-1:0] load_len_m1 = pb_len_m1_q[pb_pend_desc_s3];
 
@@ -440,7 +440,7 @@ module mpc_playback (
   end
 
   wire pend_any = pb_pend_valid_s1 || pb_pend_valid_s2 || pb_pend_valid_s3;
-  wire underrun = pb_end_q && !pend_any && (|first_waiting);
+  wire underrun = pb_end_q && !stop && !pend_any && (|first_waiting);
 
   // descriptor state
   always @(posedge clk or negedge rst_n) begin

@@ -13,6 +13,7 @@ module mpc_playback_sva (
     input logic pb_start_valid,
     input logic [2:0] pb_start_desc,
     input logic pb_end_valid,
+    input logic [2:0] pb_end_desc,
     input logic pb_end_stopped,
     input logic pb_free_valid,
     input logic [2:0] pb_free_desc,
@@ -21,6 +22,9 @@ module mpc_playback_sva (
     input logic [15:0] pb_remain,
     input logic pb_idle,
     input logic pb_underrun_evt,
+    input logic int_open_valid,
+    input logic [2:0] int_open_desc,
+    input logic int_close_discard,
     input logic [8:0] closed_end,
     input logic [4:0] win_rd,
     input logic [4:0] win_wr,
@@ -41,10 +45,7 @@ module mpc_playback_sva (
     input logic [8:0] int_close_count,
     input logic [7:0] adm_admit,
     input logic [7:0] adm_discard,
-    input logic reg_flush,
-    input logic [7:0] alloc,
-    input logic [7:0] closed_discard,
-    input logic pend_any
+    input logic reg_flush
 );
 
   // checks start one cycle after reset, because reset releases at a clock edge and the first
@@ -142,6 +143,11 @@ module mpc_playback_sva (
   a_stop_only_on_trip :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) pb_end_stopped |-> trp_active && pb_end_valid);
 
+  // admission aborts the shot of a layer running in the first trip cycle, its last cycle included
+  a_stop_when_running :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      trp_active && pb_running |-> pb_end_valid && pb_end_stopped);
+
   a_end_releases :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
       pb_end_valid |=> !pb_running || pb_start_valid);
@@ -153,30 +159,67 @@ module mpc_playback_sva (
   a_underrun_after_end :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) pb_underrun_evt |-> $past(pb_end_valid));
 
-  // walk from the head past the discarded layers to the first one that waits for its decision
-  logic next_waits;
-  logic walking;
-  logic [2:0] walk_desc;
+  // Layers in stream order at the ports: the next one to open, and the layers closed as
+  // discarded. A layer after the ended one is opened when it lies between it and open_next.
+  logic [2:0] open_next;
+  logic [7:0] close_discarded;
+  logic [7:0] counted;
 
-  always_comb begin
-    next_waits = 1'b0;
-    walking = 1'b1;
-    for (int step = 0; step < 8; step++) begin
-      walk_desc = dec_ptr[2:0] + 3'(step);
-      if (walking && 4'(step) < 4'd8 - dec_rel && alloc[walk_desc]) begin
-        if (!(closed_discard[walk_desc] || adm_discard[walk_desc])) begin
-          next_waits = !adm_admit[walk_desc];
-          walking = 1'b0;
-        end
-      end else begin
-        walking = 1'b0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_next <= 3'd0;
+      close_discarded <= 8'd0;
+    end else begin
+      if (int_open_valid) begin
+        open_next <= int_open_desc + 3'd1;
+        close_discarded[int_open_desc] <= 1'b0;
       end
+      if (int_close_valid && int_close_discard) close_discarded[int_close_desc] <= 1'b1;
     end
   end
 
+  // the next layer after the ended one that is not discarded, and whether it is still undecided
+  logic next_found;
+  logic next_undecided;
+  logic [2:0] next_desc;
+  logic searching;
+  logic [2:0] later;
+
+  always_comb begin
+    next_found = 1'b0;
+    next_desc  = 3'd0;
+    searching  = 1'b1;
+    for (int step = 1; step < 8; step++) begin
+      later = pb_end_desc + 3'(step);
+      if (later == open_next) searching = 1'b0;
+      if (searching && !(close_discarded[later] || adm_discard[later])) begin
+        next_found = 1'b1;
+        next_desc  = later;
+        searching  = 1'b0;
+      end
+    end
+    next_undecided = next_found && !adm_admit[next_desc];
+  end
+
+  // a trip in the end cycle makes the end a stop
+  wire underrun_due = pb_end_valid && !trp_active && next_undecided;
+
   a_underrun_next_waits :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
-      pb_underrun_evt == $past(pb_end_valid && !pb_end_stopped && !pend_any && next_waits));
+      !bare_discard |=> pb_underrun_evt == $past(underrun_due));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted <= 8'd0;
+    end else begin
+      if (int_open_valid) counted[int_open_desc] <= 1'b0;
+      if (underrun_due && !bare_discard) counted[next_desc] <= 1'b1;
+    end
+  end
+
+  a_underrun_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      underrun_due && !bare_discard |-> !counted[next_desc]);
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) pb_idle |-> !pb_running);
@@ -229,6 +272,7 @@ bind mpc_playback mpc_playback_sva u_sva (
     .pb_start_valid   (pb_start_valid),
     .pb_start_desc    (pb_start_desc),
     .pb_end_valid     (pb_end_valid),
+    .pb_end_desc      (pb_end_desc),
     .pb_end_stopped   (pb_end_stopped),
     .pb_free_valid    (pb_free_valid),
     .pb_free_desc     (pb_free_desc),
@@ -237,6 +281,9 @@ bind mpc_playback mpc_playback_sva u_sva (
     .pb_remain        (pb_remain),
     .pb_idle          (pb_idle),
     .pb_underrun_evt  (pb_underrun_evt),
+    .int_open_valid   (int_open_valid),
+    .int_open_desc    (int_open_desc),
+    .int_close_discard(int_close_discard),
     .closed_end       (pb_closed_end_q[8:0]),
     .win_rd           (pb_win_rd_q),
     .win_wr           (pb_win_wr_q),
@@ -257,8 +304,5 @@ bind mpc_playback mpc_playback_sva u_sva (
     .int_close_count  (int_close_count),
     .adm_admit        (adm_admit),
     .adm_discard      (adm_discard),
-    .reg_flush        (reg_flush),
-    .alloc            (pb_alloc_q),
-    .closed_discard   (pb_cdisc_q),
-    .pend_any         (pend_any)
+    .reg_flush        (reg_flush)
 );

@@ -7,6 +7,7 @@ module tb_playback;
   localparam int MAX_LAYERS = 4000;
   localparam int MAX_ENTRIES = 400000;
   localparam int WATCHDOG = 400000;
+  localparam int NO_TRIP = -1000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -122,6 +123,7 @@ module tb_playback;
   int lay_open_gap[MAX_LAYERS];
   int lay_trip_at[MAX_LAYERS];
   int lay_trip_len[MAX_LAYERS];
+  int lay_trip_last[MAX_LAYERS];
   bit lay_in_time[MAX_LAYERS];
   logic [EVT_W-1:0] ent[MAX_ENTRIES];
 
@@ -148,6 +150,7 @@ module tb_playback;
   int wr_per_cycle;
   int trip_rate;
   int abort_follow;
+  bit trip_edges;
   bit check_in_time;
   int want_underruns;
   string test_name;
@@ -184,6 +187,15 @@ module tb_playback;
   int n_retired;
   int n_gaps;
   int last_end;
+  int n_stop_last;
+  int n_stop_start_end;
+  int n_stop_masked;
+  int n_trip_after_end;
+  int n_trip_sets;
+
+  // admission's view of the running layer, which decides the trip abort
+  bit adm_running;
+  bit trip_last;
 
   function automatic int rand_range(int lo, int hi);
     return lo + int'($urandom() % (hi - lo + 1));
@@ -217,6 +229,7 @@ module tb_playback;
     lay_open_gap[k] = 0;
     lay_trip_at[k] = -1;
     lay_trip_len[k] = 0;
+    lay_trip_last[k] = NO_TRIP;
     lay_in_time[k] = 1'b0;
     return k;
   endfunction
@@ -390,7 +403,7 @@ module tb_playback;
     exp_stop = 1'b0;
     if (m_run >= 0) begin
       exp_end  = (x == lay_t[m_run] + lay_len[m_run] - 1);
-      exp_stop = trp_active && !exp_end;
+      exp_stop = trp_active;
       if (pb_running !== 1'b1 || pb_run_desc !== DESC_W'(m_run) ||
           pb_remain !== LEN_W'(lay_t[m_run] + lay_len[m_run] - 1 - x)) begin
         $error("cycle %0d: running %0b desc %0d remain %0d, expected layer %0d remain %0d", x,
@@ -419,8 +432,33 @@ module tb_playback;
       if (exp_stop) begin
         n_stopped++;
       end
+      if (exp_stop && exp_end) begin
+        n_stop_last++;
+        if (x == lay_t[m_run]) begin
+          n_stop_start_end++;
+        end
+      end
       last_end = x;
       m_run = -1;
+    end
+
+    // the trip abort of admission and the stop of playback
+    if (trp_active === 1'b1 && !trip_last) begin
+      n_trip_sets++;
+      if (pb_end_stopped !== (pb_start_valid || adm_running)) begin
+        $error("cycle %0d: trip set with stop %0b, admission aborts %0b", x, pb_end_stopped,
+               pb_start_valid || adm_running);
+        errors++;
+      end
+      if (last_end == x - 1 && m_run < 0) begin
+        n_trip_after_end++;
+      end
+    end
+    trip_last = (trp_active === 1'b1);
+    if (pb_end_valid === 1'b1) begin
+      adm_running = 1'b0;
+    end else if (pb_start_valid === 1'b1) begin
+      adm_running = 1'b1;
     end
 
     // underrun
@@ -488,14 +526,17 @@ module tb_playback;
     int d;
     bit pend_any;
     bit ended_here;
+    bit stopped_here;
 
     x = cyc;
 
     // underrun, judged on the state before this cycle's decision
     ended_here = 1'b0;
+    stopped_here = 1'b0;
     for (int k = m_free_n; k < m_head; k++) begin
-      if (lay_end[k] == x && !lay_stopped[k]) begin
-        ended_here = 1'b1;
+      if (lay_end[k] == x) begin
+        ended_here   = !lay_stopped[k];
+        stopped_here = lay_stopped[k];
       end
     end
     pend_any = 1'b0;
@@ -514,6 +555,9 @@ module tb_playback;
     m_under_pend = ended_here && !pend_any && h < m_open_n && !adm_admit[d];
     if (m_under_pend) begin
       n_underrun++;
+    end
+    if (stopped_here && !pend_any && h < m_open_n && !adm_admit[d]) begin
+      n_stop_masked++;
     end
 
     // cancel of decided layers that have not reached T
@@ -606,6 +650,7 @@ module tb_playback;
     logic [NUM_DESC-1:0] discard_n;
     logic [NUM_DESC-1:0] ready_n;
     bit close_now;
+    bit running_next;
     logic [QUE_PTR_W-1:0] used;
     logic [LANES-1:0] wr_en_n;
     logic [LANES-1:0][QUE_IDX_W-1:0] wr_idx_n;
@@ -697,11 +742,22 @@ module tb_playback;
         trip_until = trip_from + lay_trip_len[k];
         lay_trip_at[k] = -1;
       end
+      if (lay_t[k] > cyc && lay_trip_last[k] != NO_TRIP) begin
+        trip_from = lay_t[k] + lay_len[k] - 1 + lay_trip_last[k];
+        trip_until = trip_from + lay_trip_len[k];
+        lay_trip_last[k] = NO_TRIP;
+      end
     end
     trp_active <= (nxt >= trip_from && nxt < trip_until);
 
-    // the shot of a layer stopped by a trip is aborted
-    if (nxt == trip_from && (pb_running || m_run >= 0)) begin
+    // the shot of a layer running in the first trip cycle is aborted
+    running_next = (m_run >= 0);
+    for (k = m_free_n; k < m_head; k++) begin
+      if (lay_t[k] == nxt) begin
+        running_next = 1'b1;
+      end
+    end
+    if (nxt == trip_from && running_next) begin
       k = 0;
       for (int q = m_free_n; q < n_layers && k < abort_follow; q++) begin
         if ((lay_t[q] < 0 || lay_t[q] > cyc) && lay_retire[q] < 0 && q != m_run) begin
@@ -916,6 +972,49 @@ module tb_playback;
     end
   endtask
 
+  // A trip one cycle before, in and one cycle after the last cycle of a full layer, with the next
+  // layer undecided, admitted back to back, or not yet opened. Each case opens after a pause, so
+  // the intake is not far enough ahead for the next layer's admission to come before the end.
+  task automatic build_trip_edge();
+    int k;
+    int next_len;
+    next_len = 1;
+    for (int len = 1; len <= 6; len = len + ((len < 2) ? 1 : 4)) begin
+      for (int shift = -1; shift <= 1; shift++) begin
+        for (int behind = 0; behind < 3; behind++) begin
+          k = spread_layer(24, 8);
+          lay_open_gap[k] = 300;
+          k = dense_layer(len, 4 * len);
+          lay_trip_last[k] = shift;
+          lay_trip_len[k] = 4;
+          if (behind == 0) begin
+            k = spread_layer(12, 6);
+            lay_adm_delay[k] = 200;
+          end else if (behind == 1) begin
+            k = dense_layer(next_len, 4 * next_len);
+            next_len = (next_len == 1) ? 5 : 1;
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic build_trip_ends(int count);
+    int k;
+    for (int n = 0; n < count; n++) begin
+      k = random_layer();
+      lay_adm_delay[k] = (($urandom() % 4) == 0) ? rand_range(20, 150) : rand_range(0, 12);
+      lay_ready_delay[k] = rand_range(0, 20);
+      lay_open_gap[k] = (($urandom() % 6) == 0) ? rand_range(1, 80) : 0;
+      lay_cdisc[k] = (($urandom() % 25) == 0);
+      lay_adm_disc[k] = (($urandom() % 20) == 0);
+      if (($urandom() % 6) == 0) begin
+        lay_trip_last[k] = rand_range(-1, 1);
+        lay_trip_len[k] = rand_range(1, 12);
+      end
+    end
+  endtask
+
   task automatic build_directed();
     build_back_to_back();
     build_four_per_offset();
@@ -956,6 +1055,7 @@ module tb_playback;
     trip_rate = 0;
     abort_follow = 2;
     check_in_time = 1'b0;
+    trip_edges = 1'b0;
     want_underruns = -1;
     if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
@@ -974,6 +1074,19 @@ module tb_playback;
       "directed_slow": begin
         wr_per_cycle = 1;
         build_directed();
+      end
+      "trip_edge": begin
+        wr_per_cycle = 4;
+        abort_follow = 1;
+        trip_edges = 1'b1;
+        want_underruns = 3;
+        build_trip_edge();
+      end
+      "random_trip_end": begin
+        wr_per_cycle = rand_range(1, 4);
+        abort_follow = 1;
+        trip_edges = 1'b1;
+        build_trip_ends(600);
       end
       "discard_run": begin
         wr_per_cycle = 4;
@@ -1040,6 +1153,13 @@ module tb_playback;
     n_retired = 0;
     n_gaps = 0;
     last_end = -1;
+    n_stop_last = 0;
+    n_stop_start_end = 0;
+    n_stop_masked = 0;
+    n_trip_after_end = 0;
+    n_trip_sets = 0;
+    adm_running = 1'b0;
+    trip_last = 1'b0;
 
     int_open_valid = 1'b0;
     int_open_desc = '0;
@@ -1099,8 +1219,17 @@ module tb_playback;
       errors++;
     end
 
+    if (trip_edges && (n_stop_last == 0 || n_stop_start_end == 0 || n_stop_masked == 0 ||
+        n_trip_after_end == 0)) begin
+      $error("edge trips: %0d in a last cycle, %0d at T, %0d undecided next, %0d after an end",
+             n_stop_last, n_stop_start_end, n_stop_masked, n_trip_after_end);
+      errors++;
+    end
+
     $display("%0d cycles: %0d layers started, %0d retired, %0d stopped, %0d pulses, %0d gaps, %0d underruns",
              cyc, n_started, n_retired, n_stopped, n_pulses, n_gaps, n_underrun);
+    $display("%0d trips: %0d stops in a last cycle, %0d at T, %0d undecided next, %0d after an end",
+             n_trip_sets, n_stop_last, n_stop_start_end, n_stop_masked, n_trip_after_end);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
