@@ -30,6 +30,7 @@ module playback_formal (
   logic [2:0] pb_free_desc;
   logic       pb_running;
   logic [2:0] pb_run_desc;
+  logic       pb_underrun_evt;
 
   always @(posedge clk) rst_n <= 1'b1;
 
@@ -70,7 +71,7 @@ module playback_formal (
       .pb_remain        (),
       .pb_head_desc     (),
       .pb_idle          (),
-      .pb_underrun_evt  ()
+      .pb_underrun_evt  (pb_underrun_evt)
   );
 
   // descriptor life at the ports
@@ -88,6 +89,7 @@ module playback_formal (
   logic [9:0] written = 10'd0;
   logic [9:0] rd_ptr = 10'd0;
   logic       trip_last = 1'b0;
+  logic       stopped_last = 1'b0;
   logic       flush_last = 1'b0;
   logic [7:0] admit_last = 8'd0;
   logic [7:0] discard_last = 8'd0;
@@ -118,6 +120,7 @@ module playback_formal (
       written <= 10'd0;
       rd_ptr <= 10'd0;
       trip_last <= 1'b0;
+      stopped_last <= 1'b0;
       flush_last <= 1'b0;
       admit_last <= 8'd0;
       discard_last <= 8'd0;
@@ -139,6 +142,7 @@ module playback_formal (
       end
       rd_ptr <= pb_que_rd_ptr;
       trip_last <= trp_active;
+      stopped_last <= pb_end_valid && pb_end_stopped;
       flush_last <= reg_flush;
       admit_last <= adm_admit;
       discard_last <= adm_discard;
@@ -226,6 +230,8 @@ module playback_formal (
       assert (!pb_start_valid || start_order_ok);
 
       assert (!trip_last || gen_issue_valid == 4'd0);
+      assert (!(trp_active && pb_running) || pb_end_valid && pb_end_stopped);
+      assert (!pb_underrun_evt || !stopped_last);
 
       assert (!pb_start_valid || running == 8'd0);
       assert (!pb_end_valid || running[pb_end_desc] || start_bit[pb_end_desc]);
