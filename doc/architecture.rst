@@ -351,9 +351,13 @@ to T in playback, one for the registered view), so it is never earlier than the 
 the walker waits at a layer until all its wakes are granted, one layer is woken at a time.
 
 The window of a layer is LEAD + 32 x ceil(n/4) + 32 + 8, with n its asleep channels. The count
-is registered and the window formed a cycle later, so a layer's wakes begin only after the walker
-has held on it for two cycles with no wake granted since the count was taken. With no layer
-running and none passed, the expected end is zero and a layer's wakes begin at its admission.
+is registered and the window formed a cycle later, so a layer whose window depends on the count
+begins its wakes only after the walker has held on it for two cycles with no wake granted since
+the count was taken. A layer whose window is open with no channel asleep (LEAD + 40) needs no
+count and begins as soon as the walker holds on it with the expected end up to date. With no
+layer running and none passed, the expected end is zero and a layer's wakes begin at its
+admission. The keep set used for gating also holds the layer that begins in the cycle of an end
+or discard.
 
 The walker restarts at playback's head while a trip is active and when a passed layer is
 discarded, with the running layer's remaining cycles (or zero) as the expected end. A restart

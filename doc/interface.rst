@@ -552,8 +552,12 @@ Generators are power-gated while idle. A wake is a rising edge of ``gen_power_en
   cycles of planning slack, where n counts its generators that are asleep. Its expected start is
   the expected end of the layer ahead: the running layer's start plus its length, or, for an
   admitted layer ahead that has not started, the later of its own expected start and the cycle
-  in which it will be ready, plus its length. With no layer running and none ahead, a layer's
-  wakes begin at its admission. A layer whose wakes have begun is planned until it ends or is
+  in which it will be ready, plus its length. A layer admitted when every layer ahead of it has
+  started or been discarded, and whose expected start is then at most LEAD + 40 cycles away,
+  begins its wakes in the cycle of its admission, unless a trip or a discard of a layer that has
+  not started falls in that cycle or the three before it, or a layer starts in that cycle or the
+  two before it. With no layer running and none ahead, this is every admission. A layer whose
+  wakes have begun is planned until it ends or is
   discarded. Deferred, undecided and discarded layers wake nothing.
 - A layer therefore starts no more than LEAD + 32 x ceil(n/4) + 32 + 8 cycles after its wakes
   begin, unless a trip sets in between. This bound is what the bias estimate charges.
@@ -1047,4 +1051,5 @@ Resources that requests can meet on
    * - trip against a wake in the same cycle
      - the gate wins, and the wake is cleared
    * - layer end against admit of a later layer
-     - the generators of the admitted layer are not gated
+     - the admitted layer's generators are not gated when its wakes begin in the cycle of the
+       admit, and otherwise they are gated and woken again within its window

@@ -219,10 +219,11 @@ module mpc_wake (
 
   // window of the candidate
   wire [  CNT_W-1:0] wak_asleep_groups = (wak_asleep_s1 + GROUP_ROUND) >> GROUP_SHIFT;
+  wire [REACH_W-1:0] wak_reach_least = {1'b0, wak_lead[wak_walk]} + WINDOW_BASE;
   reg  [REACH_W-1:0] wak_reach_value;
 
   always @(*) begin
-    wak_reach_value = {1'b0, wak_lead[wak_walk]} + WINDOW_BASE;
+    wak_reach_value = wak_reach_least;
     wak_reach_value = wak_reach_value + ({{(REACH_W - CNT_W) {1'b0}}, wak_asleep_groups} << SPAN_SHIFT);
   end
 
@@ -240,8 +241,16 @@ module mpc_wake (
 
   // the asleep count is two cycles old, so no grant may have landed since it was taken
   wire wak_window_open = {{(DISTANCE_W - REACH_W) {1'b0}}, wak_reach_s2} >= wak_ahead_q;
-  wire wak_begin_now = wak_walk_candidate & ~wak_restart & (wak_walk_age_q == AGE_SETTLED) &
-      ~(|wak_grant_history_q) & ~wak_granted & wak_window_open;
+  wire wak_window_settled = (wak_walk_age_q == AGE_SETTLED) & ~(|wak_grant_history_q) &
+      ~wak_granted & wak_window_open;
+
+  // a window open with no channel asleep needs no count, so such a layer begins in the cycle of its
+  // admission and a layer end in that cycle keeps its channels. the expected end lags by a cycle
+  // after the walker passes a layer.
+  wire wak_ahead_current = ~wak_fold_s1 & ~wak_seat_s1;
+  wire wak_window_sure = wak_ahead_current &
+      ({{(DISTANCE_W - REACH_W) {1'b0}}, wak_reach_least} >= wak_ahead_q);
+  wire wak_begin_now = wak_walk_candidate & ~wak_restart & (wak_window_sure | wak_window_settled);
 
   // gating
   reg [NUM_CH-1:0] wak_keep;
@@ -363,7 +372,7 @@ module mpc_wake (
       assign wak_length[desc] = length_q;
       assign wak_lead[desc] = lead_q;
       assign wak_settle[desc] = settle_q;
-      assign wak_open_mask[desc] = mask_q & {NUM_CH{begun_q & ~kill}};
+      assign wak_open_mask[desc] = mask_q & {NUM_CH{(begun_q | wak_begin_hit[desc]) & ~kill}};
       assign wak_closed[desc] = closed_q;
       assign wak_started[desc] = started;
       assign wak_discarded[desc] = discarded;

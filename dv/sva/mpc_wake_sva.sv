@@ -16,6 +16,9 @@ module mpc_wake_sva (
     input logic [  2:0] pb_end_desc,
     input logic         pb_running,
     input logic [  2:0] pb_run_desc,
+    input logic [ 15:0] pb_remain,
+    input logic [  2:0] pb_head_desc,
+    input logic [  7:0] wak_admitted,
     input logic [  7:0] wak_begun,
     input logic [  7:0] wak_drop_event,
     input logic [511:0] layer_masks,
@@ -36,6 +39,7 @@ module mpc_wake_sva (
   localparam int NUM_DESC = 8;
   localparam int SLACK = 8;
   localparam int GATE_DELAY = 2;
+  localparam int RESTART_SETTLE = 3;
 
   logic [63:0] power_prev;
   logic [SPAN-1:0] rise_history;
@@ -194,6 +198,53 @@ module mpc_wake_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
       (gen_power_en & ~charged) == '0);
 
+  // channels of the layers planned in this cycle
+  logic [63:0] planned;
+
+  always_comb begin
+    planned = '0;
+    for (int d = 0; d < NUM_DESC; d++) if (wak_begun[d]) planned |= mask_of(d);
+  end
+
+  // a layer that begins its wakes in the cycle of a layer end or discard keeps its channels
+  a_planned_not_gated :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      1'b1 |=> ($past(wak_power & ~trp_gate) & ~wak_power & planned) == '0);
+
+  // a layer admitted next in line, with the running layer's end inside its shortest window,
+  // begins its wakes in the cycle of its admission. the walker needs a few cycles after a restart
+  // and after a start to catch up with the head, so those cycles are not checked.
+  logic [NUM_DESC-1:0] admitted_prev;
+  logic [RESTART_SETTLE-1:0] restart_history;
+  logic [1:0] start_history;
+  logic [NUM_DESC-1:0] begin_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admitted_prev <= '0;
+      restart_history <= '0;
+      start_history <= '0;
+    end else begin
+      admitted_prev <= wak_admitted;
+      restart_history <= {restart_history[RESTART_SETTLE-2:0], trp_active || wak_drop_event != '0};
+      start_history <= {start_history[0], pb_start_valid};
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < NUM_DESC; d++) begin
+      begin_due[d] = wak_admitted[d] && !admitted_prev[d] && pb_head_desc == 3'(d) &&
+          (!pb_running || 32'(pb_remain) < 32'(layer_leads[d*16+:16]) + SPAN + SLACK) &&
+          !trp_active && wak_drop_event == '0 && restart_history == '0 && !pb_start_valid &&
+          start_history == '0;
+    end
+  end
+
+  a_admit_begins :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      1'b1 |=> ($past(begin_due) & ~wak_begun) == '0)
+  else $error("a layer admitted next in line did not begin its wakes at its admission");
+
 endmodule
 
 bind mpc_wake mpc_wake_sva u_sva (
@@ -214,6 +265,9 @@ bind mpc_wake mpc_wake_sva u_sva (
     .pb_end_desc   (pb_end_desc),
     .pb_running    (pb_running),
     .pb_run_desc   (pb_run_desc),
+    .pb_remain     (pb_remain),
+    .pb_head_desc  (pb_head_desc),
+    .wak_admitted  (wak_admitted),
     .wak_begun     (wak_begun),
     .wak_drop_event(wak_drop_event),
     .layer_masks   ({wak_mask[7], wak_mask[6], wak_mask[5], wak_mask[4],

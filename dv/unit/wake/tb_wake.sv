@@ -639,13 +639,17 @@ module tb_wake;
   endtask
 
   // stimulus helpers
-  task automatic push(logic [63:0] mask, int len, int plan, int delay);
-    @(negedge clk);
+  function automatic void enqueue(logic [63:0] mask, int len, int plan, int delay);
     pend_mask[slot(pend_wr)]  = mask;
     pend_len[slot(pend_wr)]   = len;
     pend_plan[slot(pend_wr)]  = plan;
     pend_delay[slot(pend_wr)] = delay;
     pend_wr++;
+  endfunction
+
+  task automatic push(logic [63:0] mask, int len, int plan, int delay);
+    @(negedge clk);
+    enqueue(mask, len, plan, delay);
   endtask
 
   task automatic wait_idle(int limit);
@@ -1331,6 +1335,102 @@ module tb_wake;
     end
   endtask
 
+  // a layer on the running layer's channel is admitted the given number of cycles before the
+  // running layer ends, closed long before or in the cycle ahead of its admission
+  task automatic case_end_admit(int offset, bit late_close);
+    int first;
+    int later;
+    int first_slot;
+    int later_slot;
+    int finish;
+    int grants;
+    int waited;
+    logic [63:0] shared;
+    do_reset();
+    reg_lead = 16'd16;
+    repeat (2 * SPAN) @(negedge clk);
+    shared = 64'h20;
+    first = alloc_ptr;
+    later = first + 1;
+    first_slot = slot(first);
+    later_slot = slot(later);
+    push(shared, 60, ADMIT, 2);
+    if (!late_close) push(shared, 20, ADMIT, TABLE * TABLE);
+    while (alloc_ptr <= first) @(negedge clk);
+    wait_start(first, 1000);
+    finish = lay_start[first_slot] + 59;
+    if (!late_close) begin
+      if (alloc_ptr <= later) fail("stimulus: later layer not closed before the first started");
+      lay_decide_at[later_slot] = finish - offset;
+    end
+
+    // the shared channel stays up and takes no wake
+    grants = 0;
+    waited = 0;
+    forever begin
+      if (late_close && cyc == finish - offset - 2) enqueue(shared, 20, ADMIT, 1);
+      @(negedge clk);
+      if (alloc_ptr > later && lay_end[later_slot] != UNSET) break;
+      if ((gen_power_en & shared) != shared || (wak_power & shared) != shared) begin
+        fail($sformatf("shared channel gated, offset %0d", offset));
+      end
+      if (u_wake.wak_granted) grants++;
+      waited++;
+      if (waited > 2000) $fatal(1, "later layer did not end within %0d cycles", waited);
+    end
+    wait_idle(2000);
+
+    if (lay_end[first_slot] != finish || lay_admit_at[later_slot] != finish - offset) begin
+      fail($sformatf(
+           "stimulus: first layer ended at %0d, later layer admitted at %0d, offset %0d",
+           lay_end[first_slot],
+           lay_admit_at[later_slot],
+           offset
+           ));
+    end
+    if (lay_begin[later_slot] == UNSET || lay_begin[later_slot] > lay_admit_at[later_slot] + 1) begin
+      fail($sformatf(
+           "later layer admitted at %0d began its wakes at %0d",
+           lay_admit_at[later_slot],
+           lay_begin[later_slot]
+           ));
+    end
+    if (grants != 0) fail($sformatf("%0d wakes granted, offset %0d", grants, offset));
+    $display("end admit: offset %0d, %s close, admitted %0d, ended %0d, began %0d, started %0d",
+             offset, late_close ? "late" : "early", lay_admit_at[later_slot], finish,
+             lay_begin[later_slot], lay_start[later_slot]);
+  endtask
+
+  // the same collision with a long layer between the two, whose window keeps the later layer's
+  // wakes from beginning, so the shared channel is gated
+  task automatic case_end_admit_waiting();
+    int running;
+    int later;
+    int finish;
+    logic [63:0] shared;
+    do_reset();
+    reg_lead = 16'd16;
+    repeat (2 * SPAN) @(negedge clk);
+    shared  = 64'h20;
+    running = alloc_ptr;
+    later   = running + 2;
+    push(shared, 60, ADMIT, 2);
+    push(64'h40, 400, ADMIT, 2);
+    push(shared, 20, ADMIT, TABLE * TABLE);
+    wait_start(running, 1000);
+    finish = lay_start[slot(running)] + 59;
+    if (alloc_ptr <= later) fail("stimulus: later layer not closed before the first started");
+    lay_decide_at[slot(later)] = finish;
+    wait_until(finish + GATE_DELAY);
+    if (!gen_power_en[6]) fail("channel 6 of the layer between not awake at the end");
+    if (gen_power_en[5]) fail("shared channel kept for a layer whose window is not open");
+    if (lay_begin[slot(later)] != UNSET) fail("later layer began its wakes behind the long layer");
+    wait_idle(3000);
+    if (lay_admit_at[slot(later)] != finish) fail("stimulus: later layer not admitted at the end");
+    $display("end admit behind a long layer: admitted %0d, began %0d, started %0d", finish,
+             lay_begin[slot(later)], lay_start[slot(later)]);
+  endtask
+
   // random traffic
   task automatic random_push();
     int pick;
@@ -1501,6 +1601,12 @@ module tb_wake;
       case_lead_commit();
     end else if (test == "readout_except_trip") begin
       case_readout_except_trip();
+    end else if (test == "end_admit") begin
+      for (int offset = 0; offset <= 3; offset++) begin
+        case_end_admit(offset, 1'b0);
+        case_end_admit(offset, 1'b1);
+      end
+      case_end_admit_waiting();
     end else begin
       case_back_to_back();
       case_long_then_short();
