@@ -240,7 +240,9 @@ adds the layer's energies and compares each stage against its budget over a few 
 eight terms of a stage (M, D, OE, the two bias counters of OB, E, G and the budget) are reduced
 in a carry-save tree to a sum and a carry word, and the sign is resolved in two halves on the
 next two cycles. After an admit the next evaluation waits until O includes it, and no
-evaluation starts while a release of discarded energy is under way.
+evaluation starts while a release of discarded energy is under way. A flush or trip abort that
+discards an admitted layer in the sample cycle cancels the evaluation, because its release is
+queued only at the end of that cycle.
 
 While ``reg_dec_commit_req`` is high, no evaluation starts. ``adm_commit_go`` is raised in the
 first cycle after the evaluation in flight has left stage four, so the decision group is copied
@@ -255,7 +257,8 @@ cycle, both captured from the record table one cycle ahead: the pulse energy of 
 the sum of a layer-end deposit and a release. The deposit also drives ``adm_dep_valid`` and
 ``adm_dep_pulse``. Releases of discarded layers are queued per descriptor and taken one per
 cycle, lowest descriptor first, except that a record arriving on a descriptor with a queued
-release takes that release in its own cycle. The update is a carry-save step followed by a
+release takes that release in its own cycle. A release leaves OE two cycles after it is taken, so
+eight layers discarded at once have left by the tenth cycle. The update is a carry-save step followed by a
 carry-select adder of two halves.
 
 OB needs no subtraction per descriptor. Each stage keeps two counters of E_W + 5 bits: CAP, the

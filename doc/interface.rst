@@ -453,7 +453,7 @@ admitted layers.
 - When a layer is admitted, its E[s] is added to OE[s] and its G[s] to OB[s].
 - A layer's E[s] leaves OE[s] in the cycle in which it is deposited into the open window. When
   an admitted layer is discarded before it starts (by a trip abort or a flush), its E[s] leaves
-  OE[s] within eight cycles of the discard, and no evaluation samples O in between.
+  OE[s] within ten cycles of the discard, and no evaluation samples O in between.
 - Each window's bias_w[s] is taken from OB[s], stopping at zero. It is taken from the bias of
   the oldest admitted layer first: the bias estimates of the admitted layers form a queue in
   stream order, and bias_w is taken from its front. The subtraction takes effect no earlier than
@@ -547,18 +547,18 @@ Generators are power-gated while idle. A wake is a rising edge of ``gen_power_en
   is latched per layer when the layer closes, so the wake rule and the bias estimate use the same
   value.
 - Wakes are planned for admitted layers one layer at a time, in stream order. A layer's wakes
-  begin once every admitted layer ahead of it that has not started has been granted all its
-  wakes, and no earlier than its expected start minus LEAD minus (32 x ceil(n/4) + 32) minus 8
-  cycles of planning slack, where n counts its generators that are asleep. Its expected start is
-  the expected end of the layer ahead: the running layer's start plus its length, or, for an
-  admitted layer ahead that has not started, the later of its own expected start and the cycle
-  in which it will be ready, plus its length. A layer admitted when every layer ahead of it has
-  started or been discarded, and whose expected start is then at most LEAD + 40 cycles away,
-  begins its wakes in the cycle of its admission, unless a trip or a discard of a layer that has
-  not started falls in that cycle or the three before it, or a layer starts in that cycle or the
-  two before it. With no layer running and none ahead, this is every admission. A layer whose
-  wakes have begun is planned until it ends or is
-  discarded. Deferred, undecided and discarded layers wake nothing.
+  begin once every admitted layer ahead of it that has not started has been granted all its wakes,
+  and no earlier than its expected start minus LEAD minus (32 x ceil(n/4) + 32) minus 8 cycles of
+  planning slack, where n counts its generators that are asleep. Its expected start is the
+  expected end of the layer ahead: the running layer's start plus its length, or, for an admitted
+  layer ahead that has not started, the later of its own expected start and the cycle in which it
+  will be ready, plus its length. A layer admitted when every layer ahead of it has started or
+  been discarded, and whose expected start is then at most LEAD + 40 cycles away, begins its wakes
+  in the cycle in which its admit bit rises, unless a trip or a discard of a layer that has not
+  started falls in that cycle or the three before it, or a layer starts in that cycle or the two
+  before it. With no layer running and none ahead, this is every admission. A layer whose wakes
+  have begun is planned until it ends or is discarded. Deferred, undecided and discarded layers
+  wake nothing.
 - A layer therefore starts no more than LEAD + 32 x ceil(n/4) + 32 + 8 cycles after its wakes
   begin, unless a trip sets in between. This bound is what the bias estimate charges.
 - When a layer ends or is stopped, and when a layer that has not started is discarded, every
@@ -1051,5 +1051,6 @@ Resources that requests can meet on
    * - trip against a wake in the same cycle
      - the gate wins, and the wake is cleared
    * - layer end against admit of a later layer
-     - the admitted layer's generators are not gated when its wakes begin in the cycle of the
-       admit, and otherwise they are gated and woken again within its window
+     - the admitted layer's generators are not gated when its admit bit rises in or before the
+       cycle of the end and its wakes begin in the cycle of that bit. Otherwise they can be gated
+       and woken again within its window.

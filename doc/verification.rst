@@ -48,7 +48,7 @@ test.
 The owed energy is a queue of bias estimates in stream order, built with the earliest and with
 the latest timing that the interface allows, and a decision must match one of the two. When a
 flush or trip abort discards an admitted layer that has not started, its E leaves O between the
-cycle before its discard bit and eight cycles after it. Its bias stays in the queue until the
+cycle before its discard bit and ten cycles after it. Its bias stays in the queue until the
 layer is freed, which is when every layer ahead has been freed, and leaves with the second
 bias_w after that. A discard whose bit was lost at the head of the queue is placed between its
 cause and the stamp of its log entry. A trace with the option ``invariant`` is also checked in

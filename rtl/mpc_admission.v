@@ -283,6 +283,7 @@ module mpc_admission (
 
   wire [NUM_DESC-1:0] adm_discard_now = adm_trip_hit | adm_flush_hit | adm_budget_hit |
       ({NUM_DESC{adm_arrive_discard}} & adm_arrive_bit);
+  wire adm_release_due = |((adm_trip_hit | adm_flush_hit) & adm_admit_q);
 
   // admit takes effect together with its owed energy
   wire [NUM_DESC-1:0] adm_add_bit = {NUM_DESC{own_add_apply}} & desc_bit(own_add_desc);
@@ -555,8 +556,10 @@ module mpc_admission (
     end else begin
       adm_eval_s1 <= adm_eval_start;
 
-      // a release still in flight would leave O too high in the sample
-      adm_eval_s2 <= adm_eval_s1 & ~own_release_busy & ~adm_discard_now[adm_eval_desc_s1];
+      // a release still in flight would leave O too high in the sample, and so would a discard of
+      // an admitted layer in the sample cycle, whose release is queued only at its end
+      adm_eval_s2 <= adm_eval_s1 & ~own_release_busy & ~adm_release_due &
+          ~adm_discard_now[adm_eval_desc_s1];
 
       // a discarded layer can be freed and its descriptor reused while the evaluation is in flight
       adm_eval_s3 <= adm_eval_s2 & ~adm_discard_now[adm_eval_desc_s2];

@@ -360,7 +360,9 @@ module mpc_owed #(
 
   assign own_add_apply = own_add_valid_q;
   assign own_add_desc = own_add_desc_q;
-  assign own_release_busy = own_release_load | own_rel_valid_q;
+  // the last release taken is applied at the end of the next cycle, in time for the sample of an
+  // evaluation started in that cycle
+  assign own_release_busy = own_release_load;
   assign own_dep_valid = own_dep_valid_q;
   assign own_dep_pulse = own_dep_pulse_q;
   assign own_owed_pulse = own_pulse_q;

@@ -33,6 +33,7 @@ LOG_DELAY = 2
 # copy are taken as the limit after it becomes due
 REEVAL_SLACK = FIRST_DECISION + DECISION_COPY
 HOLD_DELAY = 8
+RELEASE_DELAY = 10
 FREE_SLACK = 2
 STAGES = range(word.NUM_STAGES)
 
@@ -628,10 +629,10 @@ class Checker:
             if layer.deposit_time is not None:
                 model.leave(layer.deposit_time + 1, layer.index)
             elif layer.start is None and layer.discard_range is not None:
-                # the discard bit shows the cycle after the discard, and E leaves within eight
+                # the discard bit shows the cycle after the discard, and E leaves within ten
                 # cycles of it
                 first, last = layer.discard_range
-                model.leave(last + HOLD_DELAY if late else first - 1, layer.index)
+                model.leave(last + RELEASE_DELAY if late else first - 1, layer.index)
             if layer.free is not None:
                 model.free(layer.index, layer.free[1] if late else layer.free[0])
         for window, time in sorted(self.bias_time.items()):

@@ -46,6 +46,8 @@ module mpc_admission_sva (
     input logic         reg_flush,
     input logic         adm_flush_pend_q,
     input logic         own_add_apply,
+    input logic [  2:0] own_add_desc,
+    input logic [  7:0] adm_discard_now,
     input logic [207:0] own_owed_pulse,
     input logic [  7:0] own_owed_carry,
     input logic [  7:0] own_owing_q,
@@ -171,6 +173,20 @@ module mpc_admission_sva (
   final
     $display("mpc_admission_sva: budget bound armed in %0d cycles and at %0d admissions, bias cover at %0d takes",
              bound_cycles, bound_admits, covered_takes);
+
+  // discarded layers whose pulse energy is still in OE
+  logic [7:0] leaving_q;
+  wire  [7:0] add_bit = own_add_apply ? 8'd1 << own_add_desc : 8'd0;
+  wire  [7:0] leaving_now = adm_discard_now & (own_owing_q | add_bit);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) leaving_q <= '0;
+    else leaving_q <= (leaving_q & own_owing_q) | leaving_now;
+  end
+
+  // no evaluation samples O from a discard until the discarded energy has left it
+  a_no_sample_while_leaving :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      adm_eval_s1 && ((leaving_q & own_owing_q) != '0 || leaving_now != '0) |=> !adm_eval_s2);
 
   // decision bits
   a_admit_discard_exclusive :
@@ -324,6 +340,8 @@ bind mpc_admission mpc_admission_sva u_sva (
     .reg_flush           (reg_flush),
     .adm_flush_pend_q    (adm_flush_pend_q),
     .own_add_apply       (own_add_apply),
+    .own_add_desc        (own_add_desc),
+    .adm_discard_now     (adm_discard_now),
     .own_owed_pulse      (own_owed_pulse),
     .own_owed_carry      (own_owed_carry),
     .own_owing_q         (u_owed.own_owing_q),

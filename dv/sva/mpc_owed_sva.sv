@@ -14,6 +14,7 @@ module mpc_owed_sva #(
     input logic [    8*4*ENERGY_W-1:0] adm_rec_pulse,
     input logic [                 7:0] own_owing_q,
     input logic [                 7:0] own_release_q,
+    input logic [                 7:0] own_release_set,
     input logic [                 7:0] own_release_take,
     input logic [                 7:0] own_drop_bit,
     input logic [                 7:0] own_billed_q,
@@ -45,6 +46,7 @@ module mpc_owed_sva #(
   localparam int STAGE_COUNT_W = NUM_STAGES * COUNT_W;
   localparam int WIDE_W = ENERGY_W + 4;
   localparam logic [COUNT_W-1:0] ENERGY_MAX = {{5{1'b0}}, {ENERGY_W{1'b1}}};
+  localparam int RELEASE_MAX = 10;
 
   // checks start one cycle after reset, because reset releases at a clock edge and the first
   // edge after it still finds every register at its reset value
@@ -153,6 +155,14 @@ module mpc_owed_sva #(
   a_end_owed :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) pb_end_valid |-> own_owing_q[pb_end_desc]);
 
+  // releases are taken one a cycle and applied two cycles later, so a discard of all eight
+  // descriptors clears its last one in cycle ten
+  for (genvar d = 0; d < NUM_DESC; d++) begin : g_release
+    a_release_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+        own_release_set[d] |-> ##[1:RELEASE_MAX] !own_owing_q[d]);
+  end
+
   a_arrival_keeps_owed :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
       est_rec_valid && own_owing_q[est_rec_desc] |-> own_release_take[est_rec_desc] ||
@@ -202,6 +212,7 @@ bind mpc_owed mpc_owed_sva #(
     .adm_rec_pulse       (adm_rec_pulse),
     .own_owing_q         (own_owing_q),
     .own_release_q       (own_release_q),
+    .own_release_set     (own_release_set),
     .own_release_take    (own_release_take),
     .own_drop_bit        (own_drop_bit),
     .own_billed_q        (own_billed_q),

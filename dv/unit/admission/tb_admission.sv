@@ -9,6 +9,9 @@ module tb_admission;
   localparam int BIAS_LATE_MAX = 2;
   localparam int FIRST_DECISION_MAX = 32;
   localparam int COPY_MAX = 8;
+  localparam int RELEASE_MAX = 10;
+  localparam int RELEASE_HOLD_MAX = 8;
+  localparam int START_TO_ADMIT = 6;
   localparam int COUNT_W = E_W + 5;
   localparam longint unsigned EMAX = 64'hFFFF_FFFF_FFFF;
 
@@ -179,6 +182,7 @@ module tb_admission;
   int free_delay_max = 2;
   int early_retire_pct = 50;
   int same_cycle_start_pct = 30;
+  bit hold_starts = 1'b0;
 
   function automatic int idx(input int n);
     return n % LAYERS;
@@ -388,7 +392,7 @@ module tb_admission;
                 0, 99
             ) < early_retire_pct)) || adm_discard[d]) begin
           lay_pb[h] = PB_RETIRED;
-        end else if (adm_admit[d] && run_id < 0 && last_end_cycle < n && trip_hold == 0 &&
+        end else if (adm_admit[d] && !hold_starts && run_id < 0 && last_end_cycle < n && trip_hold == 0 &&
                      (!trip_req || $urandom_range(
                 0, 99
             ) < same_cycle_start_pct)) begin
@@ -558,6 +562,20 @@ module tb_admission;
   int count_abort_pair = 0;
   int count_reuse = 0;
   int count_reuse_discarded = 0;
+
+  // evaluation stage hit by the last trip: 1 start, 2 to 5 stages one to four, 6 admit applied
+  int trip_stage = 0;
+  int trip_defers = 0;
+  int trip_cycle = -1;
+  int admit_cycle[NUM_DESC];
+
+  // owed pulse energy of the layers discarded by a watched flush, in descriptor order
+  bit watch_release = 1'b0;
+  int watch_cycle = -1;
+  int watch_count = 0;
+  longint unsigned watch_e[NUM_DESC][NUM_STAGES];
+  int watch_checked = 0;
+  int watch_clear = -1;
 
   // history of what the unit could have sampled
   longint unsigned h_m[HIST][NUM_STAGES];
@@ -785,6 +803,7 @@ module tb_admission;
             fail($sformatf("desc %0d admitted without a passing sample (%b)", h, cand));
           if (first_decision(h)) note_first_decision(h, k);
           m_state[h] = ST_ADMIT;
+          admit_cycle[h] = k;
           exp_admit[h] = 1'b1;
           lay_result[idx(m_id[h])] = ST_ADMIT;
           remove_undecided(h, k);
@@ -875,6 +894,37 @@ module tb_admission;
                 s
             ) + bias_late[s]))
           fail($sformatf("owed bias stage %0d is %0d, model %0d", s, owed_bias, ob_total(s)));
+      end
+
+      // one watched layer leaves the owed pulse energy per cycle from the third cycle on
+      if (watch_cycle >= 0 && k > watch_cycle && k <= watch_cycle + RELEASE_MAX + 2) begin
+        int gone;
+        bit clear;
+        gone = k - watch_cycle - 2;
+        if (gone < 0) gone = 0;
+        if (gone > watch_count) gone = watch_count;
+        clear = 1'b1;
+        for (int s = 0; s < NUM_STAGES; s++) begin
+          longint unsigned want;
+          longint unsigned owed;
+          want = mo[s];
+          owed = owed_pulse(s);
+          for (int i = gone; i < watch_count; i++) want += watch_e[i][s];
+          if (owed != want)
+            fail($sformatf(
+                 "release: stage %0d owes %0d in cycle %0d after the flush, wanted %0d",
+                 s,
+                 owed,
+                 k - watch_cycle,
+                 want
+                 ));
+          if (owed != mo[s]) clear = 1'b0;
+        end
+        if (clear && watch_clear < 0) watch_clear = k - watch_cycle;
+        if (!clear && k >= watch_cycle + RELEASE_MAX)
+          fail($sformatf(
+               "release: discarded energy still owed %0d cycles after the flush", k - watch_cycle));
+        watch_checked++;
       end
 
       // decision bits
@@ -1028,6 +1078,24 @@ module tb_admission;
           for (int s = 0; s < NUM_STAGES; s++) exp_dep_e[s] = lay_e[idx(m_id[pb_end_desc])][s];
           dep_pend = 1'b1;
           dep_desc = int'(pb_end_desc);
+        end
+        if (trp_set) begin
+          trip_stage = dut.adm_eval_start ? 1 : dut.adm_eval_s1 ? 2 : dut.adm_eval_s2 ? 3 :
+              dut.adm_eval_s3 ? 4 : dut.adm_eval_s4 ? 5 : dut.own_add_apply ? 6 : 0;
+          trip_defers = count_defer;
+          trip_cycle = k;
+        end
+        if (reg_flush && watch_release) begin
+          watch_cycle   = k;
+          watch_count   = 0;
+          watch_checked = 0;
+          watch_clear   = -1;
+          for (int d = 0; d < NUM_DESC; d++) begin
+            if (m_state[d] == ST_ADMIT && m_owing[d] && !m_started[d]) begin
+              for (int s = 0; s < NUM_STAGES; s++) watch_e[watch_count][s] = lay_e[idx(m_id[d])][s];
+              watch_count++;
+            end
+          end
         end
         if (trp_set && run_now >= 0) begin
           int trip_shot;
@@ -1721,6 +1789,103 @@ module tb_admission;
     drain("commit raise");
   endtask
 
+  // a trip that discards six admitted layers lands in each cycle of the evaluation of a layer of
+  // the next shot. Tight, that layer fits only once their energy has left O, so it is deferred
+  // exactly when its sample was taken before the trip, and an evaluation held or cancelled by the
+  // release decides at most RELEASE_HOLD_MAX cycles late. With a flush the layer is discarded too.
+  task automatic case_discard_sweep(input bit use_flush, input bit tight);
+    int covered;
+    int dropped;
+    covered = 0;
+    dropped = NUM_DESC - 2;
+    for (int offset = 0; offset < 10; offset++) begin
+      int first;
+      int last;
+      int defers_before;
+      int want_defers;
+      set_budget(100000);
+      cooldown  = 2;
+      defer_max = 4;
+      commit_regs();
+      publish(0);
+      rec_latency_min = 3;
+      rec_latency_max = 3;
+      first = alloc_tail;
+      last = first + dropped + 1;
+      push_flat(100, 0, 80, 1'b1);
+      for (int i = 0; i < dropped; i++) push_flat(10000, 0, 4, 1'b0);
+      wait_running(first, 100);
+      wait_result(last - 1, 100);
+      for (int i = 1; i <= dropped; i++) expect_result(first + i, ST_ADMIT, 0, "discard sweep");
+      defers_before = count_defer;
+      push_flat(tight ? 50000 : 10000, 0, 4, 1'b1);
+      while (last >= alloc_tail || !lay_arrived[idx(last)]) @(posedge clk);
+      wait_cycles(offset);
+      if (use_flush) flush_now();
+      else trip_now();
+      wait_cycles(2);
+      if (!use_flush) covered |= 1 << trip_stage;
+      want_defers = (tight && (trip_stage >= 3 || (trip_stage == 0 && trip_defers > defers_before))) ? 1 : 0;
+      for (int i = 1; i <= dropped; i++) expect_result(first + i, ST_DISC, 0, "discard sweep");
+      if (use_flush) begin
+        wait_result(last, 100);
+        expect_result(last, ST_DISC, -1, "discard sweep: flushed");
+      end else begin
+        wait_cycles(8);
+        if (lay_result[idx(last)] == ST_NONE && lay_defers[idx(last)] != 0) publish(0);
+        wait_result(last, 100);
+        expect_result(last, ST_ADMIT, want_defers, $sformatf(
+                      "discard sweep: trip in evaluation stage %0d", trip_stage));
+        if (trip_stage == 1 || trip_stage == 2) begin
+          int late;
+          late = admit_cycle[last%NUM_DESC] - (trip_cycle - trip_stage + 1 + START_TO_ADMIT);
+          if (late > RELEASE_HOLD_MAX)
+            fail($sformatf(
+                 "discard sweep: trip in evaluation stage %0d delayed the decision by %0d cycles",
+                 trip_stage,
+                 late
+                 ));
+        end
+      end
+      drain(use_flush ? "discard sweep flush" : "discard sweep trip");
+    end
+    if (!use_flush && (covered & 'h3e) != 'h3e)
+      fail($sformatf("discard sweep: trip missed evaluation stages (%b)", covered));
+    if (!use_flush && !tight && (covered & 'h40) == 0)
+      fail("discard sweep: no trip in the cycle an admit is applied");
+    rec_latency_min = 3;
+    rec_latency_max = 9;
+  endtask
+
+  // eight admitted layers that have not started are flushed at once with nothing running
+  task automatic case_flush_eight();
+    int first;
+    set_budget(100000);
+    cooldown  = 2;
+    defer_max = 2;
+    commit_regs();
+    publish(0);
+    hold_starts = 1'b1;
+    first = alloc_tail;
+    for (int i = 0; i < NUM_DESC; i++) push_flat(1000 * longint'(i + 1), 0, 4, i == 0);
+    wait_result(first + NUM_DESC - 1, 200);
+    for (int i = 0; i < NUM_DESC; i++) expect_result(first + i, ST_ADMIT, 0, "flush eight");
+    wait_cycles(4);
+    watch_release = 1'b1;
+    flush_now();
+    wait_cycles(RELEASE_MAX + 4);
+    watch_release = 1'b0;
+    if (watch_count != NUM_DESC)
+      fail($sformatf("flush eight: %0d owing layers flushed, wanted %0d", watch_count, NUM_DESC));
+    if (watch_checked != RELEASE_MAX + 2)
+      fail($sformatf("flush eight: owed energy checked in %0d cycles", watch_checked));
+    $display("flush of %0d owing layers: discarded energy left O %0d cycles after the flush",
+             watch_count, watch_clear);
+    watch_cycle = -1;
+    hold_starts = 1'b0;
+    drain("flush eight");
+  endtask
+
   task automatic directed();
     case_exact_budget();
     case_cooldown();
@@ -1745,6 +1910,10 @@ module tb_admission;
     case_bias_wide();
     case_discard_held();
     case_commit_raise();
+    case_discard_sweep(1'b0, 1'b1);
+    case_discard_sweep(1'b0, 1'b0);
+    case_discard_sweep(1'b1, 1'b1);
+    case_flush_eight();
   endtask
 
   // random sequences
