@@ -1038,8 +1038,9 @@ Resources that requests can meet on
      - both, the pop first
    * - several log entries in one cycle
      - all kept, in the order trip, admission, format error
-   * - a flush, a trip abort and a budget abort in one cycle
-     - each is carried out and counted, so ABORTED rises by each one
+   * - a flush and a trip abort in one cycle, or a trip abort and a budget abort of another shot
+     - each is carried out and counted, so ABORTED rises by each one. A budget abort in the cycle
+       of a flush is never counted, because the flush discards its layer (next row).
    * - an admit or a budget abort of a layer that a flush or trip abort discards in the same cycle
      - the discard wins, and the admit or budget abort is neither counted nor logged
    * - a format error in the cycle in which an abort of the intake's shot arrives
