@@ -479,7 +479,8 @@ class Checker:
         self.publish_time = {}
         fixed = word.Thermal(t.section2, t.trim)
         floating = real.Thermal(t.section2, t.trim)
-        last = max(published) if published else -1
+        # a bias_w that entered D before a reset belongs to a window that was never published
+        last = max(list(published) + list(observed_bias), default=-1)
         for window in range(last + 1):
             close = 64 * window + 63
             awake = t.awake.get(window, [0, 0, 0])
