@@ -422,9 +422,21 @@ package mpc_ref_pkg;
     abort_pending = 1'b0;
   endfunction
 
-  // a beat of the aborted shot that arrives while the abort travels to the intake, judged by
+  // pulse rules against the open layer
+  function automatic bit pulse_breaks_rule(input ref_layer_t layer, input ref_pulse_t pulse);
+    if (layer.count >= MAX_PULSES) return 1'b1;
+    if (layer.count > 0 && pulse.offset < last_offset) return 1'b1;
+    if (layer.count > 0 && pulse.offset == last_offset && offset_count >= LANES) return 1'b1;
+    if (pulse.dur == 0) return 1'b1;
+    if ({1'b0, pulse.offset} + {1'b0, pulse.dur} > {1'b0, layer.length}) return 1'b1;
+    if ({1'b0, pulse.offset} < channel_end[pulse.channel]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A beat of the aborted shot that arrives while the abort travels to the intake, judged by
   // the records: a header took a descriptor when its record follows, and a pulse was written
-  // while the energy of the cut layer's record is not yet reached
+  // while the energy of the cut layer's record is not yet reached. A malformed pulse is never
+  // written, so the record cannot tell, and its format error is left optional.
   function automatic bit taken_after_abort(input logic [63:0] beat);
     logic [1:0] kind;
     kind = beat[63:62];
@@ -432,6 +444,7 @@ package mpc_ref_pkg;
       ref_layer_t layer;
       layer = layers[open_layer];
       if (layer.record < 0) return 1'b1;
+      if (pulse_breaks_rule(layer, beat[61:0])) return 1'b1;
       return layer.energy != records[layer.record].pulse;
     end
     if (!layer_open && kind == KIND_LAYER && in_shot) begin
@@ -479,16 +492,7 @@ package mpc_ref_pkg;
       ref_pulse_t pulse;
       layer = layers[open_layer];
       pulse = beat[61:0];
-      if (kind != KIND_PULSE) begin
-        error = 1'b1;
-      end else begin
-        if (layer.count >= MAX_PULSES) error = 1'b1;
-        if (layer.count > 0 && pulse.offset < last_offset) error = 1'b1;
-        if (layer.count > 0 && pulse.offset == last_offset && offset_count >= LANES) error = 1'b1;
-        if (pulse.dur == 0) error = 1'b1;
-        if ({1'b0, pulse.offset} + {1'b0, pulse.dur} > {1'b0, layer.length}) error = 1'b1;
-        if ({1'b0, pulse.offset} < channel_end[pulse.channel]) error = 1'b1;
-      end
+      error = kind != KIND_PULSE || pulse_breaks_rule(layer, pulse);
       if (error) begin
         layer_error = 1'b1;
         error_tag = layer.tag;

@@ -44,7 +44,7 @@ int             underrun_min;
 int             underrun_max;
 int             trips_seen;
 
-// stop to drive fall, and a trip against a layer boundary
+// stop to drive fall
 localparam int TRIP_REACH = 4;
 
 logic [7:0] admit_prev = '0;
@@ -272,7 +272,7 @@ task automatic replay_start(input playback_seen_t start);
     fail($sformatf("layer %s started in cycle %0d, discarded (state %s, fate %s)",
                    layer_name(layer), start.cycle, mpc_ref_pkg::layers[layer].state.name(),
                    mpc_ref_pkg::layers[layer].fate.name()));
-  if (mpc_ref_pkg::layers[layer].admit_cycle < 0 || mpc_ref_pkg::layers[layer].admit_cycle > start.cycle)
+  if (mpc_ref_pkg::layers[layer].admit_cycle < 0 || mpc_ref_pkg::layers[layer].admit_cycle >= start.cycle)
     fail($sformatf("layer %s started in cycle %0d before its admit bit", layer_name(layer),
                    start.cycle));
   for (int i = last_started + 1; i < layer; i++)
@@ -288,7 +288,7 @@ task automatic replay_start(input playback_seen_t start);
   foreach (drive_fall_cycles[t]) begin
     longint rise;
     rise = t < drive_rise_cycles.size() ? drive_rise_cycles[t] : cut_cycle;
-    if (start.cycle > drive_fall_cycles[t] && start.cycle < rise - 1)
+    if (start.cycle >= drive_fall_cycles[t] && start.cycle < rise - 1)
       fail($sformatf("layer %s started in cycle %0d during the trip from cycle %0d",
                      layer_name(layer), start.cycle, drive_fall_cycles[t]));
   end
@@ -330,7 +330,9 @@ task automatic replay_end(input playback_seen_t item);
   last_end = item.cycle;
 endtask
 
-// a trip that stopped no layer: none ran, or one ended in the cycles the trip took to act
+// A trip that cut no layer short. Drive falls the cycle after the trip is set, because pulses of
+// the set cycle still leave with drive, so a layer whose last cycle is the set cycle was running
+// and is stopped there. One that ended earlier was not running, and none may end later.
 task automatic replay_trip(input int trip);
   longint fall;
   if (trip_matched[trip]) return;
@@ -340,17 +342,11 @@ task automatic replay_trip(input int trip);
     ref_layer_t item;
     item = mpc_ref_pkg::layers[i];
     if (item.start_cycle < 0 || item.start_cycle > fall) continue;
-    if (item.end_cycle < 0 || item.end_cycle > fall) begin
+    if (item.end_cycle < 0 || item.end_cycle >= fall) begin
       fail($sformatf("layer %s runs through the trip in cycle %0d", layer_name(i), fall));
-    end else if (item.end_cycle >= fall - TRIP_REACH) begin
-      foreach (log_entries[e]) begin
-        if (entry_kind(log_entries[e]) == LOG_KIND_ABORT && entry_cause(log_entries[e]) == CAUSE_TRIP &&
-            entry_shot(log_entries[e]) == item.shot_id && entry_tag(log_entries[e]) == item.tag) begin
-          mpc_ref_pkg::layers[i].stop_cycle = item.end_cycle;
-          mpc_ref_pkg::abort_shot(i, FATE_TRIP, item.end_cycle);
-          break;
-        end
-      end
+    end else if (item.end_cycle == fall - 1) begin
+      mpc_ref_pkg::layers[i].stop_cycle = item.end_cycle;
+      mpc_ref_pkg::abort_shot(i, FATE_TRIP, item.end_cycle);
     end
   end
 endtask
@@ -407,21 +403,33 @@ task automatic replay_discard(input decision_seen_t item);
     return;
   end
 
-  // what is left is the budget abort of the layer's shot
+  // what is left is the budget abort of the layer's shot, decided the cycle before its bit
   if (!decisions_from_trace && !budget_abort_expected(layer))
     fail($sformatf("layer %s aborted in cycle %0d, not expected", layer_name(layer), item.cycle));
-  mpc_ref_pkg::abort_shot(layer, FATE_BUDGET, item.cycle);
+  mpc_ref_pkg::abort_shot(layer, FATE_BUDGET, item.cycle, mpc_ref_pkg::ABORT_REACH - 1);
 endtask
 
 // a budget abort whose discard bit was not seen, as the log names it; the entry is stamped up to
 // two cycles after the decision, and up to two more behind other entries of the admission unit
-task automatic replay_logged_abort(input logic [127:0] entry);
+task automatic replay_logged_abort(input logic [127:0] entry, input longint now);
   int layer;
   layer = -1;
   foreach (mpc_ref_pkg::layers[i])
     if (mpc_ref_pkg::layers[i].shot_id == entry_shot(entry) && mpc_ref_pkg::layers[i].tag == entry_tag(entry))
       layer = i;
   if (layer < 0 || mpc_ref_pkg::layers[layer].fate != FATE_NONE) return;
+
+  // a discard bit that still shows dates the abort exactly, so the entry gives way to it
+  begin
+    int desc;
+    longint stamped;
+    desc = (mpc_ref_pkg::desc_base + mpc_ref_pkg::layers[layer].index) % 8;
+    stamped = longint'(entry[47:0]) + reset_end_cycle;
+    foreach (decisions_seen[i])
+      if (!decisions_seen[i].admit && decisions_seen[i].desc == desc && decisions_seen[i].cycle > now &&
+          decisions_seen[i].cycle <= stamped + 1)
+        return;
+  end
   if (mpc_ref_pkg::layers[layer].state != LAYER_CLOSED || mpc_ref_pkg::layers[layer].admit_cycle >= 0) begin
     fail($sformatf("budget abort logged for %s in state %s", layer_name(layer),
                    mpc_ref_pkg::layers[layer].state.name()));
@@ -454,8 +462,11 @@ task automatic replay_discards(input decision_seen_t items[$]);
   foreach (order[i]) replay_discard(items[order[i]]);
 endtask
 
-// every observation and stimulus in cycle order; a decision bit shows in the cycle after the
-// decision, so it goes ahead of a flush in its cycle, and a flush ahead of the beats in its cycle
+// Every observation and stimulus in cycle order. A trip is replayed in its set cycle, the cycle
+// before drive falls. A decision bit shows in the cycle after the decision, so it is replayed in
+// the decision cycle, behind the starts, ends, trips and flush of that cycle, which it cannot have
+// met, and ahead of its beats. A layer admitted the cycle before a trip is therefore admitted and
+// then discarded.
 task automatic replay(input longint cut);
   int i_start;
   int i_end;
@@ -491,12 +502,13 @@ task automatic replay(input longint cut);
     now = cut;
     if (i_start < starts_seen.size() && starts_seen[i_start].cycle < now) now = starts_seen[i_start].cycle;
     if (i_end < ends_seen.size() && ends_seen[i_end].cycle < now) now = ends_seen[i_end].cycle;
-    if (i_trip < drive_fall_cycles.size() && drive_fall_cycles[i_trip] < now) now = drive_fall_cycles[i_trip];
+    if (i_trip < drive_fall_cycles.size() && drive_fall_cycles[i_trip] - 1 < now) now = drive_fall_cycles[i_trip] - 1;
     if (i_flush < flush_cycles.size() && flush_cycles[i_flush] < now) now = flush_cycles[i_flush];
     if (i_beat < u_src.accepted_cycle.size() && longint'(u_src.accepted_cycle[i_beat]) < now)
       now = longint'(u_src.accepted_cycle[i_beat]);
-    if (i_decision < decisions_seen.size() && decisions_seen[i_decision].cycle < now)
-      now = decisions_seen[i_decision].cycle;
+    if (i_decision < decisions_seen.size() && decisions_seen[i_decision].cycle < cut &&
+        decisions_seen[i_decision].cycle - 1 < now)
+      now = decisions_seen[i_decision].cycle - 1;
     if (i_logged < logged.size() && longint'(logged[i_logged][47:0]) + reset_end_cycle - 4 < now)
       now = longint'(logged[i_logged][47:0]) + reset_end_cycle - 4;
     if (now >= cut) break;
@@ -509,26 +521,27 @@ task automatic replay(input longint cut);
       replay_end(ends_seen[i_end]);
       i_end++;
     end
-    while (i_trip < drive_fall_cycles.size() && drive_fall_cycles[i_trip] == now) begin
+    while (i_trip < drive_fall_cycles.size() && drive_fall_cycles[i_trip] - 1 == now) begin
       replay_trip(i_trip);
       i_trip++;
     end
-    begin
-      decision_seen_t discards[$];
-      while (i_decision < decisions_seen.size() && decisions_seen[i_decision].cycle == now) begin
-        if (decisions_seen[i_decision].admit) replay_admit(decisions_seen[i_decision]);
-        else discards.push_back(decisions_seen[i_decision]);
-        i_decision++;
-      end
-      if (discards.size() > 0) replay_discards(discards);
-    end
     while (i_logged < logged.size() && longint'(logged[i_logged][47:0]) + reset_end_cycle - 4 == now) begin
-      replay_logged_abort(logged[i_logged]);
+      replay_logged_abort(logged[i_logged], now);
       i_logged++;
     end
     while (i_flush < flush_cycles.size() && flush_cycles[i_flush] == now) begin
       mpc_ref_pkg::flush(now);
       i_flush++;
+    end
+    begin
+      decision_seen_t discards[$];
+      while (i_decision < decisions_seen.size() && decisions_seen[i_decision].cycle < cut &&
+             decisions_seen[i_decision].cycle - 1 == now) begin
+        if (decisions_seen[i_decision].admit) replay_admit(decisions_seen[i_decision]);
+        else discards.push_back(decisions_seen[i_decision]);
+        i_decision++;
+      end
+      if (discards.size() > 0) replay_discards(discards);
     end
     while (i_beat < u_src.accepted_cycle.size() && longint'(u_src.accepted_cycle[i_beat]) == now) begin
       replay_beat(i_beat);

@@ -175,6 +175,7 @@ module tb_top;
   `include "tests_path.svh"
   `include "tests_word.svh"
   `include "tests_collide.svh"
+  `include "tests_collide2.svh"
 
   initial begin
     bit found;

@@ -40,7 +40,8 @@ endfunction
 // counter events by address, in the cycle their unit reports them
 function automatic bit collide_counter_event(input logic [11:0] addr);
   case (addr)
-    ADDR_CNT_ADMITTED: return u_dut.u_admission.u_sva.adm_admit_any === 1'b1;
+    ADDR_CNT_ADMITTED:
+    return u_dut.u_admission.u_sva.adm_log_valid === 1'b1 && u_dut.u_admission.u_sva.adm_log_kind == LOG_KIND_ADMIT;
     ADDR_CNT_ABORTED:
     return u_dut.u_admission.u_sva.adm_abort_evt === 1'b1 || u_dut.u_regs.u_sva.reg_flush === 1'b1;
     ADDR_CNT_UNDERRUN: return u_dut.u_playback.u_sva.pb_underrun_evt === 1'b1;
@@ -58,6 +59,48 @@ longint     collide_end_cycles[$];
 logic [7:0] collide_admit_prev = '0;
 bit         collide_in_layer = 1'b0;
 
+// A flush or trip abort of the layer under evaluation in its decision cycle cancels the decision
+// and hides its outcome. A cancelled evaluation is taken as a budget abort only when it must
+// fail at DEFER_MAX: its own E + G is over a budget and its deferrals have reached DEFER_MAX.
+logic [E_W:0]   collide_need[8][NUM_STAGES];
+int             collide_deferrals[8];
+logic [DEFER_W-1:0] collide_defer_max_shadow = RESET_DEFER_MAX;
+logic [DEFER_W-1:0] collide_defer_max = RESET_DEFER_MAX;
+
+function automatic bit collide_must_abort(input int desc);
+  bit over;
+  over = 1'b0;
+  for (int s = 0; s < NUM_STAGES; s++)
+    if (collide_need[desc][s] > {1'b0, u_dut.u_admission.u_sva.reg_budget[E_W*s+:E_W]}) over = 1'b1;
+  return over && collide_deferrals[desc] >= int'(collide_defer_max);
+endfunction
+
+always @(posedge clk) begin
+  if (in_reset) begin
+    collide_defer_max_shadow = RESET_DEFER_MAX;
+    collide_defer_max = RESET_DEFER_MAX;
+  end else begin
+    logic [7:0] evaluated;
+    logic [7:0] discarded;
+    evaluated = u_dut.u_admission.u_sva.adm_wait_q;
+    discarded = u_dut.u_admission.u_sva.adm_discard_now;
+    if (u_dut.u_admission.u_sva.adm_dec_req === 1'b1 && u_dut.u_admission.u_sva.adm_admit_any !== 1'b1 &&
+        (evaluated & discarded) == '0)
+      for (int d = 0; d < 8; d++) if (evaluated[d] === 1'b1) collide_deferrals[d]++;
+    if (u_dut.est_rec_valid === 1'b1) begin
+      int d;
+      d = int'(u_dut.est_rec_desc);
+      collide_deferrals[d] = 0;
+      for (int s = 0; s < NUM_STAGES; s++)
+        collide_need[d][s] = {1'b0, u_dut.est_rec_pulse[E_W*s+:E_W]} + {1'b0, u_dut.est_rec_bias[E_W*s+:E_W]};
+    end
+    if (u_dut.u_admission.u_sva.adm_commit_go === 1'b1) collide_defer_max = collide_defer_max_shadow;
+    if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 && pslverr !== 1'b1 &&
+        {paddr[11:2], 2'b00} == ADDR_DEFER_MAX && pstrb[0])
+      collide_defer_max_shadow = pwdata[DEFER_W-1:0];
+  end
+end
+
 always @(posedge clk) begin
   if (!in_reset) begin
     bit apb_write;
@@ -65,6 +108,8 @@ always @(posedge clk) begin
     bit flush;
     bit trip_abort;
     bit budget_abort;
+    bit budget_cancelled;
+    logic [7:0] evaluated_discard;
     logic [11:0] word_addr;
     logic [7:0] irq_set;
     int log_sources;
@@ -74,7 +119,14 @@ always @(posedge clk) begin
     trip_set = u_dut.u_trip.u_sva.trp_set === 1'b1;
     flush = u_dut.u_regs.u_sva.reg_flush === 1'b1;
     trip_abort = u_dut.u_admission.u_sva.adm_trip_abort === 1'b1;
-    budget_abort = u_dut.u_admission.u_sva.adm_abort_evt === 1'b1 && !trip_abort;
+    evaluated_discard = u_dut.u_admission.u_sva.adm_wait_q & u_dut.u_admission.u_sva.adm_discard_now;
+    budget_abort = u_dut.u_admission.u_sva.adm_dec_req === 1'b1 && u_dut.u_admission.u_sva.adm_admit_any !== 1'b1 &&
+        evaluated_discard != '0;
+    budget_cancelled = 1'b0;
+    if ((flush || trip_abort) && u_dut.u_admission.u_sva.adm_eval_s4 === 1'b1 &&
+        u_dut.u_admission.u_sva.adm_dec_req !== 1'b1)
+      for (int d = 0; d < 8; d++) if (evaluated_discard[d] === 1'b1 && collide_must_abort(d)) budget_cancelled = 1'b1;
+    budget_abort = budget_abort || budget_cancelled;
 
     // counter write against its increment, in the event cycle and the one after
     if (apb_write && collide_is_counter(word_addr) && collide_counter_event(word_addr))
@@ -127,7 +179,8 @@ always @(posedge clk) begin
     // flush, trip abort and budget abort
     if (flush && trip_abort) collide_hits[HIT_FLUSH_TRIP_ABORT]++;
     if (flush && trip_abort && budget_abort) collide_hits[HIT_THREE_ABORTS]++;
-    if ((flush || trip_abort) && (u_dut.u_admission.u_sva.adm_admit_any === 1'b1 || budget_abort))
+    if ((flush || trip_abort) && (budget_cancelled || (u_dut.u_admission.u_sva.own_add_apply === 1'b1 &&
+                                                       u_dut.u_admission.u_sva.adm_admit_any !== 1'b1)))
       collide_hits[HIT_DISCARD_DECISION]++;
     if (u_dut.u_intake.u_sva.int_format_evt === 1'b1 && u_dut.u_admission.u_sva.adm_abort_valid === 1'b1)
       collide_hits[HIT_FORMAT_ABORT]++;
