@@ -6,9 +6,10 @@ worked concrete cases through the plan and reported only faults they could show.
 reading of the plan added cases S1 to S5. The specification as changed for S1 to S5 was then
 reviewed again in the same way, which gave A1 to A14. A review of the finished design found C1
 to C3, and the specification as changed for C1 and C2 was read by one further reviewer, who saw
-only the requirements and the changed sections and gave B1 to B12. Each row gives the failing case, its
-severity, the fix now in the design, or the reason for none, and the test or run that covers
-it.
+only the requirements and the changed sections and gave B1 to B12. A line-by-line reading of
+the owed-energy, admission, shadow, register, wake and playback RTL against the specification
+gave D1 to D8. Each row gives the failing case, its severity, the fix now in the design, or the
+reason for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -345,3 +346,56 @@ it.
      - A reset clears O, the queue, every grant and a pending commit. Every powered generator
        must be charged to a layer, including after a trip stop.
      - ``a_power_charged`` (trip tests)
+   * - D1
+     - A layer admitted in the last cycle of the layer ahead has not begun its wakes when the
+       keep set is formed, so a generator it shares with that layer is gated and woken again.
+     - serious
+     - The keep set holds a layer that begins its wakes in the cycle of the end, and a layer
+       whose window is open with no generator asleep begins in the cycle of its admit bit. An
+       admit bit that rises after the end can still see the shared generators gated, which the
+       collision table now states.
+     - ``wake_end_admit``, ``collide_end_admit``, ``a_planned_not_gated``, ``a_admit_begins``
+   * - D2
+     - The budget bound and bias cover assertions stayed off after any commit, trip or nonzero
+       trim until nothing at all was owed, so the edge tests checked no admission.
+     - serious
+     - The checks stop at a trip or estimate commit until the stale layers are freed and two
+       takes have followed. A nonzero trim or a budget change stops only the bound until the
+       next admission. The checker prints how often each was armed.
+     - ``a_budget_bound``, ``a_bias_covered`` (random tests check 200 to 400 admissions each)
+   * - D3
+     - A trip set in a running layer's last cycle was not reported as a stop, so an underrun was
+       counted while admission aborted the shot.
+     - serious
+     - The stop includes the layer's last cycle, and a stop counts no underrun.
+     - ``playback_trip_edge``, ``collide_trip_end``, ``formal/playback.sby``
+   * - D4
+     - An evaluation whose sample falls in the cycle of a flush or trip discard of an admitted
+       layer keeps that layer's E in O.
+     - minor
+     - Such a discard cancels the evaluation.
+     - ``case_discard_sweep`` in ``admission_directed``, ``a_no_sample_while_leaving``
+   * - D5
+     - The underrun assertion restated the RTL rule with the same registered bits.
+     - minor
+     - Rewritten from the specification's definition at the unit's ports.
+     - ``a_underrun_next_waits`` (playback unit tests)
+   * - D6
+     - A bias-cover term in the owed checker was computed and never asserted.
+     - minor
+     - Removed, because the admission checker asserts the cover under the conditions in which
+       it holds.
+     - ``a_bias_covered``
+   * - D7
+     - Eight admitted layers discarded at once leave OE in ten cycles, not the eight the
+       specification gave.
+     - minor
+     - The specification states ten cycles. Two releases per cycle would cost a second 192-bit
+       select for latency that no evaluation sees.
+     - ``case_flush_eight`` in ``admission_directed``, ``a_release_in_time``
+   * - D8
+     - FLUSH said everything a flushed layer owes leaves O at once, while Owed energy keeps its
+       bias in OB until the layers ahead are freed.
+     - minor
+     - Wording. FLUSH refers to Owed energy.
+     - none, text only
