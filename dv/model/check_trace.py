@@ -213,6 +213,7 @@ class Checker:
         self.commit_ambiguous = []
         self.invariant_span = None
         self.reeval_worst = None
+        self.untimed = []
 
     # parameters
 
@@ -819,10 +820,24 @@ class Checker:
         if any(c.ranges["decision"][0] - 1 <= time and c.ranges["decision"][1] >= base
                for c in self.commits[1:]):
             limit += DECISION_COPY
-        if time > limit:
-            self.report.fail("decision timing", "%s: first decision %d cycles after the last beat "
-                             "or the layers ahead were settled (cycle %d)" %
-                             (where, time - base, base))
+        if time <= limit:
+            return
+        if not t.log_present and self.could_defer(layer, max(layer.record_time, settled + 1),
+                                                   limit):
+            # a deferral shows only in the log, so this may be a later evaluation
+            self.untimed.append("%s: decision bit %d cycles after cycle %d, bound %d" %
+                                (where, time - base, base, limit - base))
+            return
+        self.report.fail("decision timing", "%s: first decision %d cycles after the last beat "
+                         "or the layers ahead were settled (cycle %d)" % (where, time - base, base))
+
+    def could_defer(self, layer, first, last):
+        for sample, late in itertools.product(range(first, last + 1), (False, True)):
+            projected = self.project(layer, sample, False, late)
+            for params in self.decision_params(sample):
+                if any(projected[s] > params.budget[s] for s in STAGES):
+                    return True
+        return False
 
     def check_reevaluation(self, layer, number, where):
         earlier = layer.evaluations[number - 1][0]
@@ -907,6 +922,11 @@ class Checker:
             print("M + D + O within BUDGET from cycle %d to %d (%d changes)" % self.invariant_span)
         if self.reeval_worst is not None:
             print("re-evaluations: at most %d cycles after due" % self.reeval_worst)
+        if not t.log_present:
+            print("first decisions past the bound, not verifiable without the log: %d" %
+                  len(self.untimed))
+            for text in self.untimed[:20]:
+                print("  " + text)
         if self.resyncs:
             print("thermal state taken from the publish after %d mismatches" % self.resyncs)
         for text in self.commit_ambiguous:

@@ -292,14 +292,16 @@ class Trace:
                               if (addr & 0xFFC) == ADDR_CTRL and strobe & 1 and data & CTRL_FLUSH
                               and not error)
 
-        # starts, ends, decision bits, logged budget aborts, flushes, then beats
+        # starts, ends, decision bits, logged budget aborts, flushes, budget aborts in the cycle
+        # before their discard bits, then beats
         events = [(time, 0, desc) for time, desc in self.starts]
         events += [(time, 1, desc) for time, desc in self.ends]
         events += [(time, 2, mask) for time, mask in self.admits]
         events += [(time, 3, mask) for time, mask in self.discards]
         events += [(e.stamp - LOG_REACH, 4, e) for e in entries if e.is_abort(CAUSE_BUDGET)]
         events += [(time, 5, None) for time in self.flushes]
-        events += [(time, 6, (data, last)) for time, data, last in self.beats]
+        events += [(time - 1, 6, mask) for time, mask in self.discards]
+        events += [(time, 7, (data, last)) for time, data, last in self.beats]
         events.sort(key=lambda item: (item[0], item[1]))
         for time, kind, item in events:
             if kind == 0:
@@ -317,6 +319,10 @@ class Trace:
                 self.replay_logged_abort(item)
             elif kind == 5:
                 self.flush(time)
+            elif kind == 6:
+                held = [self.desc_layer[d] for d in mask_bits(item) if self.desc_layer[d]]
+                for layer in sorted(held, key=lambda l: l.index):
+                    self.replay_budget_abort(time, layer)
             else:
                 self.accept(time, *item)
         if self.abort_pending:
@@ -599,6 +605,13 @@ class Trace:
             self.problem("decision", "admitted %s discarded in cycle %d without a flush or trip" %
                          (layer.name(), time))
         else:
+            self.abort_shot(layer, "budget", time)
+
+    def replay_budget_abort(self, time, layer):
+        # a discard bit shows the cycle after its decision, and the intake can drop beats from
+        # the decision cycle on, so a bit that only a budget abort explains is dated one earlier
+        if layer.fate is None and layer.complete and layer.admit_time is None and \
+                layer.end is None and layer.discard_time is None:
             self.abort_shot(layer, "budget", time)
 
     def replay_logged_abort(self, entry):
