@@ -128,8 +128,11 @@ task automatic clear_scoreboard();
   expected_budget_aborts.delete();
 endtask
 
+// a beat pushed in the edge that ends the write could be offered in the flush cycle, depending on
+// the simulator's order, and would then be flushed with the rest, so the caller resumes a cycle later
 task automatic flush_schedule();
   reg_write(ADDR_CTRL, 32'h5);
+  @(posedge clk);
 endtask
 
 task automatic expect_budget_abort(input int shot, input int tag);
