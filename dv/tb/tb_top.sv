@@ -176,6 +176,7 @@ module tb_top;
   `include "tests_word.svh"
   `include "tests_collide.svh"
   `include "tests_collide2.svh"
+  `include "tests_checks.svh"
 
   initial begin
     bit found;
