@@ -293,10 +293,11 @@ cycles delays the next layer by the difference.
 Underrun
 ~~~~~~~~
 
-When a layer ends and the header of the next layer has already been accepted but the next
-layer is neither admitted nor discarded (it is still arriving, undecided or deferred), the next
-layer waits for its decision and the UNDERRUN counter increments once for it. A layer is counted at most once. No underrun is counted when the queue
-holds no next layer.
+When a layer ends and the next layer is queued but neither admitted nor discarded (it is still
+arriving, undecided or deferred), the next layer waits for its decision and the UNDERRUN counter
+increments once for it. A layer is queued from the fourth cycle after its header is accepted, so
+a header accepted in the four cycles before the end may or may not count. A layer is counted at
+most once. No underrun is counted when the queue holds no next layer.
 
 Energy estimate
 ---------------

@@ -554,7 +554,8 @@ task automatic replay(input longint cut);
 endtask
 
 // underruns one natural end allows: discarded layers after it are retired and the first layer
-// left waits for its decision; a header or decision within a cycle of the end may go either way
+// left waits for its decision; a decision within a cycle of the end, or a header accepted in the
+// four cycles before it, may go either way
 function automatic void underruns_at(input int end_index, output int low, output int high);
   longint ended;
   low = 0;
@@ -574,7 +575,7 @@ function automatic void underruns_at(input int end_index, output int low, output
     if (dropped_latest >= 0 && dropped_latest < ended - 1) continue;
     if (admitted >= 0 && admitted < ended - 1 && (dropped_first < 0 || dropped_first > ended + 1)) return;
     high = 1;
-    if (header < ended - 1 && (admitted < 0 || admitted > ended + 1) &&
+    if (header < ended - 4 && (admitted < 0 || admitted > ended + 1) &&
         (dropped_first < 0 || dropped_first > ended + 1))
       low = 1;
     return;
