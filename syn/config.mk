@@ -1,7 +1,8 @@
 export DESIGN_NAME = mpc_top
 export PLATFORM = asap7
 
-export SYNTH_NETLIST_FILES = $(abspath $(dir $(DESIGN_CONFIG))../build/synth/mpc_top.v)
+SYNTH_NETLIST ?= $(abspath $(dir $(DESIGN_CONFIG))../build/synth/mpc_top.v)
+export SYNTH_NETLIST_FILES = $(SYNTH_NETLIST)
 export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))mpc_top.sdc)
 
 # register-file macros of the layer queue and the log
@@ -22,9 +23,13 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(abspath $(dir $(DESIGN_CONFIG))macro_place.tcl)
 
-# hold is repaired with a small margin for the change after routing; at 20 ps the repair ran
-# out of buffers
-export HOLD_SLACK_MARGIN = 5
+# The floorplan step applies no do-not-use list of its own, and its timing repair picked cells
+# of the platform's list that no later step takes out again.
+export PRE_FLOORPLAN_TCL = $(abspath $(dir $(DESIGN_CONFIG))floorplan_dont_use.tcl)
+
+# hold margin at BC, of which the detailed routes take about 7 ps
+export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(abspath $(dir $(DESIGN_CONFIG))cts_hold.tcl)
 
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))pnr_slack.tcl)
 

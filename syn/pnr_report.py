@@ -1,12 +1,17 @@
 #!/usr/bin/env python3
-"""Figures of a finished layout from the flow's reports; a missing or unread report fails."""
+"""Figures of a finished layout from the flow's reports. A missing or unread report fails, and so
+does a cell of the platform's do-not-use list in the routed netlist."""
 
 import json
+import os
 import re
+import subprocess
 import sys
+from fnmatch import fnmatchcase
 from pathlib import Path
 
 SLACK_ROW = re.compile(r"^(\S+) \((\S+)\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)$")
+INSTANCE = re.compile(r"^\s*([A-Za-z_]\w*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
 SLACK_OTHER = re.compile(
     r"^(|(max_delay/setup|min_delay/hold) group \S+|\s*Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+|No paths found\.)$"
 )
@@ -90,12 +95,38 @@ def metric(metrics, name):
     return metrics[name]
 
 
+def dont_use_patterns(work):
+    flow = os.environ.get("FLOW_HOME")
+    if not flow:
+        raise ReportError("FLOW_HOME is not set, so the platform's do-not-use list cannot be read")
+    config = Path(__file__).resolve().parent / "config.mk"
+    command = ["make", "--no-print-directory", "-s", "-f", f"{flow}/Makefile",
+               f"DESIGN_CONFIG={config}", f"WORK_HOME={work.resolve()}", "print-DONT_USE_CELLS"]
+    result = subprocess.run(command, capture_output=True, text=True)
+    lines = [line for line in result.stdout.splitlines() if line.startswith("DONT_USE_CELLS:")]
+    if result.returncode != 0 or len(lines) != 1:
+        raise ReportError(f"the flow did not print DONT_USE_CELLS: {result.stderr.strip()}")
+    return lines[0].split(":", 1)[1].split()
+
+
+def cell_counts(path):
+    counts = {}
+    for line in read(path).splitlines():
+        match = INSTANCE.match(line)
+        if match and match.group(1) != "module":
+            counts[match.group(1)] = counts.get(match.group(1), 0) + 1
+    if not counts:
+        raise ReportError(f"{path}: no cell instance")
+    return counts
+
+
 def main():
     if len(sys.argv) != 2:
         sys.exit("usage: pnr_report.py WORK")
     work = Path(sys.argv[1])
     reports = work / "reports/asap7/mpc_top/base"
     logs = work / "logs/asap7/mpc_top/base"
+    results = work / "results/asap7/mpc_top/base"
     try:
         setup_wns = worst(reports / "6_setup_wc_worst.rpt")
         setup_tns = sum(min(0.0, value) for value in slacks(reports / "6_setup_wc_failing.rpt"))
@@ -114,6 +145,11 @@ def main():
         taps = metric(final, "finish__design__instance__count__class:tap_cell")
         registers = metric(final, "finish__design__instance__count__class:sequential_cell")
         macros = metric(final, "finish__design__instance__count__macros")
+
+        patterns = dont_use_patterns(work)
+        counts = cell_counts(results / "6_final.v")
+        dont_use = {name: count for name, count in sorted(counts.items())
+                    if any(fnmatchcase(name, pattern) for pattern in patterns)}
     except ReportError as error:
         sys.exit(f"pnr_report: {error}")
 
@@ -127,9 +163,13 @@ def main():
         ("DRC violations", f"{drc}"),
         ("power at WC", f"{1000 * watts['WC']:.1f} mW"),
         ("power at BC", f"{1000 * watts['BC']:.1f} mW"),
+        ("do-not-use cells", f"{sum(dont_use.values())}"),
     ]
     for name, value in rows:
         print(f"{name:<18}{value}")
+    if dont_use:
+        listed = ", ".join(f"{name} {count}" for name, count in dont_use.items())
+        sys.exit(f"pnr_report: the routed netlist holds cells of the platform's do-not-use list: {listed}")
 
 
 if __name__ == "__main__":
