@@ -1,4 +1,6 @@
-module mpc_top_sva (
+module mpc_top_sva #(
+    parameter int LOG_EN = 1
+) (
     input logic         clk,
     input logic         rst_n,
     input logic         psel,
@@ -730,7 +732,7 @@ module mpc_top_sva (
             due += DECISION_EXTRA;
           if (now > due) begin
             layers[i].due = due;
-            if (layers[i].unsure || !entries_synced) unverified++;
+            if (layers[i].unsure || !entries_synced || LOG_EN == 0) unverified++;
             else layers[i].awaiting_log = 1'b1;
           end
         end
@@ -769,7 +771,10 @@ module mpc_top_sva (
 
 endmodule
 
-bind mpc_top mpc_top_sva u_top_sva (
+// without the log a deferral leaves no trace, so a late first decision cannot be judged
+bind mpc_top mpc_top_sva #(
+    .LOG_EN(LOG_EN)
+) u_top_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .psel          (psel),
