@@ -330,8 +330,10 @@ reason for none, and the test or run that covers it.
      - After a commit of biases or LEAD the specification did not say when the invariant holds
        again.
      - minor
-     - It holds again once every layer admitted before the change has been freed and two bias_w
-       have been taken. The assertion re-arms under that condition.
+     - It holds again for a stage once every layer admitted before the change has been freed and
+       a later bias_w has been taken within the bias of the layers freed after them, or once
+       nothing has been owed for two bias_w (an excess of an older layer is taken from the layers
+       behind it). The assertion re-arms per stage under that condition.
      - ``a_budget_bound``
    * - B11
      - With the trim on, an empty layer can be deferred and finally abort its shot.
@@ -359,9 +361,9 @@ reason for none, and the test or run that covers it.
      - The budget bound and bias cover assertions stayed off after any commit, trip or nonzero
        trim until nothing at all was owed, so the edge tests checked no admission.
      - serious
-     - The checks stop at a trip or estimate commit until the stale layers are freed and two
-       takes have followed. A nonzero trim or a budget change stops only the bound until the
-       next admission. The checker prints how often each was armed.
+     - The checks stop at a trip or estimate commit and re-arm per stage by the rule of B10. A
+       nonzero trim or a budget change stops only the bound until the next admission. The
+       checker prints how often each was armed.
      - ``a_budget_bound``, ``a_bias_covered`` (random tests check 200 to 400 admissions each)
    * - D3
      - A trip set in a running layer's last cycle was not reported as a stop, so an underrun was

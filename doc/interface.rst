@@ -498,8 +498,12 @@ trip has set since the admitted layers were admitted, M[s] + D[s] + O[s] <= BUDG
 every cycle after an admission, except in the two cycles in which a bias_w is in D and not yet
 taken from OB. A trip breaks the bound because a layer whose wakes had begun before the trip is
 woken again after the clear, and its estimate has already paid for the cycles it was awake
-before the trip. After a trip or a commit of biases or LEAD, the bound holds again once every
-layer admitted before it has been freed and two bias_w have been taken since.
+before the trip. A commit of biases or LEAD breaks it because a layer estimated before the copy
+can be charged at the new rate. Such a layer's excess is taken from the bias of the layers
+behind it and is not made good when it is freed. After a trip or such a commit, the bound
+therefore holds again for a stage once every layer admitted before it has been freed and a later
+bias_w of that stage has been taken wholly within the bias still owed by the layers freed after
+them, or once nothing has been owed at that stage for two bias_w.
 
 Aborts
 ~~~~~~

@@ -57,6 +57,7 @@ module mpc_admission_sva (
     input logic         own_rel_valid_q,
     input logic         own_mark_new_valid_q,
     input logic         own_mark_valid_q,
+    input logic [211:0] own_mark_q,
     input logic [211:0] own_cap_q,
     input logic [211:0] own_used_q,
     input logic         own_take_valid_q,
@@ -80,16 +81,20 @@ module mpc_admission_sva (
 
   // budget bound and bias cover
   // A layer recorded before an estimate-group copy, or before a trip, is stale until its descriptor
-  // is freed, and its remainder leaves OB with the second take after that. Both checks stop at an
-  // estimate commit request or a trip until no stale layer is left and two takes have followed.
-  // A nonzero trim or a change of reg_budget stops only the bound, which re-arms at the next
-  // admission because every admission re-establishes it.
+  // is freed. Its bias can be charged beyond its estimate, and the excess is taken from the front of
+  // the queue, which spends the estimates of the layers behind it. The shortfall outlives the stale
+  // layer, so a stage re-arms only once a take is covered by the retire mark of a layer freed after
+  // the last stale one (OB then holds exactly the estimates behind that layer), or once nothing is
+  // owed two takes after the last stale free. A nonzero trim or a change of reg_budget stops only
+  // the bound, which re-arms at the next admission because every admission re-establishes it.
   logic [7:0] recorded_q;
   logic [7:0] stale_q;
   logic est_req_q;
-  logic draining_q;
+  logic [NUM_STAGES-1:0] draining_q;
   logic [1:0] takes_q;
-  logic bound_q;
+  logic mark_new_fresh_q;
+  logic mark_fresh_q;
+  logic [NUM_STAGES-1:0] bound_q;
   logic [191:0] budget_q;
   logic bias_entered_q;
   logic bias_pending_q;
@@ -102,15 +107,33 @@ module mpc_admission_sva (
   wire [7:0] record_bit = est_rec_valid ? 8'd1 << est_rec_desc : 8'd0;
   wire [7:0] free_bit = pb_free_valid ? 8'd1 << pb_free_desc : 8'd0;
   wire budget_changed = reg_budget != budget_q;
+  wire free_billed = pb_free_valid &&
+      (own_billed_q[pb_free_desc] || (own_add_apply && own_add_desc == pb_free_desc));
+  wire stale_left = (stale_q & ~free_bit) != '0;
+
+  // take within the retire mark, per stage
+  logic [NUM_STAGES-1:0] mark_reached;
+  always_comb begin
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      logic [COUNT_W-1:0] room;
+      room = own_mark_q[s*COUNT_W+:COUNT_W] - own_used_q[s*COUNT_W+:COUNT_W] -
+          COUNT_W'(take_q[s*E_W+:E_W]);
+      mark_reached[s] = !room[COUNT_W-1];
+    end
+  end
+  wire [NUM_STAGES-1:0] stage_clean = {NUM_STAGES{own_take_valid_q && own_mark_valid_q && mark_fresh_q}} &
+      mark_reached;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recorded_q <= '0;
       stale_q <= '0;
       est_req_q <= 1'b0;
-      draining_q <= 1'b1;
+      draining_q <= '0;
       takes_q <= '0;
-      bound_q <= 1'b0;
+      mark_new_fresh_q <= 1'b0;
+      mark_fresh_q <= 1'b0;
+      bound_q <= '0;
       budget_q <= '0;
       bias_entered_q <= 1'b0;
       bias_pending_q <= 1'b0;
@@ -122,10 +145,21 @@ module mpc_admission_sva (
       else stale_q <= stale_q & ~free_bit;
       if (stale_cause || stale_q != '0) takes_q <= '0;
       else if (own_take_valid_q && takes_q != 2'd2) takes_q <= takes_q + 2'd1;
-      if (stale_cause) draining_q <= 1'b1;
-      else if (stale_q == '0 && (settled || takes_q == 2'd2)) draining_q <= 1'b0;
-      if (stale_cause || !trim_zero || budget_changed) bound_q <= 1'b0;
-      else if (adm_admit_any && !draining_q) bound_q <= 1'b1;
+
+      // the mark of a free after the last stale one, as mpc_owed captures and uses it
+      if (stale_cause) begin
+        mark_new_fresh_q <= 1'b0;
+        mark_fresh_q <= 1'b0;
+      end else begin
+        if (free_billed) mark_new_fresh_q <= !stale_left;
+        if (own_take_valid_q) mark_fresh_q <= mark_new_fresh_q;
+      end
+
+      if (stale_cause) draining_q <= '1;
+      else if (stale_q == '0 && settled && takes_q == 2'd2) draining_q <= '0;
+      else if (stale_q == '0) draining_q <= draining_q & ~stage_clean;
+      if (stale_cause || !trim_zero || budget_changed) bound_q <= '0;
+      else if (adm_admit_any) bound_q <= bound_q | ~draining_q;
       budget_q <= reg_budget;
       if (thm_bias_valid) take_q <= thm_bias_dep;
       bias_entered_q <= thm_bias_valid;
@@ -133,11 +167,9 @@ module mpc_admission_sva (
     end
   end
 
-  logic within_budget;
-  logic take_covered;
+  logic [NUM_STAGES-1:0] over_budget;
+  logic [NUM_STAGES-1:0] take_uncovered;
   always_comb begin
-    within_budget = 1'b1;
-    take_covered  = 1'b1;
     for (int s = 0; s < NUM_STAGES; s++) begin
       logic [COUNT_W-1:0] bias_owed;
       logic [  SUM_W-1:0] total;
@@ -145,33 +177,32 @@ module mpc_admission_sva (
       total = SUM_W'(thm_model[s*E_W+:E_W]) + SUM_W'(thm_pend[s*E_W+:E_W]) +
           own_owed_pulse[s*SUM_W+:SUM_W] + (SUM_W'(own_owed_carry[s*2+:2]) << (SUM_W / 2)) +
           SUM_W'(bias_owed);
-      if (bias_owed >= COUNT_W'(1) << SUM_W || total > SUM_W'(reg_budget[s*E_W+:E_W]))
-        within_budget = 1'b0;
-      if (COUNT_W'(take_q[s*E_W+:E_W]) > bias_owed) take_covered = 1'b0;
+      over_budget[s] = bias_owed >= COUNT_W'(1) << SUM_W || total > SUM_W'(reg_budget[s*E_W+:E_W]);
+      take_uncovered[s] = COUNT_W'(take_q[s*E_W+:E_W]) > bias_owed;
     end
   end
 
   // bias_w is in D from the cycle after thm_bias_valid and leaves OB at most two cycles later
   a_budget_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
-      bound_q && !bias_entered_q && !bias_pending_q |-> within_budget);
+      !bias_entered_q && !bias_pending_q |-> (over_budget & bound_q) == '0);
 
   a_bias_covered :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
-      own_take_valid_q && !draining_q |-> take_covered);
+      own_take_valid_q |-> (take_uncovered & ~draining_q) == '0);
 
-  // how often the two checks were armed
+  // how often the two checks were armed, counting stages
   int bound_cycles;
   int bound_admits;
   int covered_takes;
   always_ff @(posedge clk) begin
-    if (rst_n && sva_armed_q && bound_q) bound_cycles <= bound_cycles + 1;
-    if (rst_n && sva_armed_q && bound_q && adm_admit_any) bound_admits <= bound_admits + 1;
-    if (rst_n && sva_armed_q && own_take_valid_q && !draining_q) covered_takes <= covered_takes + 1;
+    if (rst_n && sva_armed_q) bound_cycles <= bound_cycles + $countones(bound_q);
+    if (rst_n && sva_armed_q && adm_admit_any) bound_admits <= bound_admits + $countones(bound_q);
+    if (rst_n && sva_armed_q && own_take_valid_q) covered_takes <= covered_takes + $countones(~draining_q);
   end
 
   final
-    $display("mpc_admission_sva: budget bound armed in %0d cycles and at %0d admissions, bias cover at %0d takes",
+    $display("mpc_admission_sva: budget bound armed in %0d stage cycles and at %0d stage admissions, bias cover at %0d stage takes",
              bound_cycles, bound_admits, covered_takes);
 
   // discarded layers whose pulse energy is still in OE
@@ -351,6 +382,7 @@ bind mpc_admission mpc_admission_sva u_sva (
     .own_rel_valid_q     (u_owed.own_rel_valid_q),
     .own_mark_new_valid_q(u_owed.own_mark_new_valid_q),
     .own_mark_valid_q    (u_owed.own_mark_valid_q),
+    .own_mark_q          (u_owed.own_mark_q),
     .own_cap_q           (u_owed.own_cap_q),
     .own_used_q          (u_owed.own_used_q),
     .own_take_valid_q    (u_owed.own_take_valid_q),
