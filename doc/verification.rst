@@ -35,15 +35,16 @@ Two reference models give the expected values:
 
 ``check_trace.py`` replays the intake from the accepted beats with every format rule, the flushes
 written on the APB port and the aborts, so it knows which headers took descriptors, which pulses
-each layer wrote and how each layer ended. A budget abort is taken from the discard bit or from
-the abort entry in the log, and a trip abort from a layer that ends before T + length - 1 or that
-a trip abort entry names. As in the path check, beats of an aborted shot accepted within eight
-cycles of the abort are judged by the records. E and G of every record, also of a layer closed
-as discarded, must match the pulses it wrote, LIFETIME must match every written pulse, and a
-layer stopped by a trip must deposit its whole E when it stops. The trace also records the falls
-of ``gen_drive_en``, and each stop must be followed by one within four cycles, with no layer
-running through it. A beat accepted from the second cycle after ENABLE was cleared fails the
-test.
+each layer wrote and how each layer ended. A budget abort is taken from the abort entry in the log,
+placed four cycles before its stamp, or from the discard bit, placed in the cycle before the bit
+because a decision bit shows in the cycle after its decision. A trip abort is taken from a layer
+that ends before T + length - 1 or that a trip abort entry names. As in the path check, beats of an
+aborted shot accepted within eight cycles of the abort are judged by the records. E and G of every
+record, also of a layer closed as discarded, must match the pulses it wrote, LIFETIME must match
+every written pulse, and a layer stopped by a trip must deposit its whole E when it stops. The
+trace also records the falls of ``gen_drive_en``, and each stop must be followed by one within four
+cycles, with no layer running through it. A beat accepted from the second cycle after ENABLE was
+cleared fails the test.
 
 The owed energy is a queue of bias estimates in stream order, built with the earliest and with
 the latest timing that the interface allows, and a decision must match one of the two. When a
@@ -60,6 +61,12 @@ from the reset values. The part before the reset is checked up to it without LIF
 decision after the last log entry read before the reset is not timed, because the reset loses
 the entries still held in the block. ``word_reset_traffic`` (in dv/tests_long.list) runs tight
 budgets through a reset with beats still arriving.
+
+Without the log a deferral leaves no trace, so a first admit bit after the 32-cycle bound may
+belong to a later evaluation. Such a bit passes only when the layer projects over a budget in
+some cycle between its record and the bound, so that a deferral can explain it. It is then
+counted as not verifiable and listed in the summary, and the admit itself is still checked
+against the models.
 
 The interface gives no bound for a re-evaluation. The checker requires it within 40 cycles after
 it became due, which is the first-decision bound with one commit copy, and has seen at most 9.
@@ -78,9 +85,11 @@ Path check
 
 The scoreboard collects the accepted beats, the APB writes, the records, starts and ends, the
 rising edges of the admit and discard bits and the cycles in which ``gen_drive_en`` falls and
-rises. After a test it replays them through ``mpc_ref_pkg`` in cycle order. Within a cycle the
-starts and ends come first, then the decision bits, which show in the cycle after the decision,
-then a flush and then the beats, so a beat accepted in the flush cycle is flushed.
+rises. After a test it replays them through ``mpc_ref_pkg`` in cycle order. A decision bit is
+replayed in its decision cycle, the cycle before it shows, and a trip in its set cycle, the cycle
+before ``gen_drive_en`` falls. Within a cycle the starts, ends, trips and logged aborts come
+first, then a flush, then the decisions and then the beats, so a beat accepted in the flush cycle
+is flushed.
 
 The reference gives every layer that takes a descriptor its fate:
 
@@ -91,14 +100,14 @@ The reference gives every layer that takes a descriptor its fate:
 - every other complete layer must be admitted and must play.
 
 An abort reaches the intake a few cycles after the decision, and the specification gives no
-bound for that delay. Beats of the aborted shot accepted within eight cycles of the abort are
+bound for that delay. Beats of the aborted shot accepted within eight cycles of the decision are
 therefore judged by the records: a header took a descriptor when its record follows in stream
 order, and a pulse was written while the energy of the cut layer's record is not yet reached.
 Later beats of the shot must be dropped, and a format error found in those eight cycles may or
 may not be counted. A layer whose end comes before T + length - 1 was stopped by a trip, and
-``gen_drive_en`` must fall within four cycles of that end. When a trip stops no layer, no layer
-may run across the fall, and a layer that ended within four cycles before it counts as stopped
-only when the log names it in a trip abort.
+``gen_drive_en`` must fall within four cycles of that end. A layer whose last cycle is the trip's
+set cycle was running and is stopped, with its shot aborted, whether or not the build has the
+log. No layer may run across the fall or start in its cycle.
 
 With the fates known, the scoreboard checks every issued pulse against the reference (lane,
 channel, waveform, amplitude, duration and cycle T + offset), that layers start in stream order,
@@ -111,8 +120,9 @@ LIFETIME, against the log entries read before it.
 
 UNDERRUN is predicted from the ends. After a layer ends, discarded layers are passed over, since
 they take no time, and the first layer left counts once when its header was accepted before the
-end and it has no admit or discard bit. A header or a decision within one cycle of the end can
-go either way, so the prediction is a range and the counter must lie in it.
+end and it has no admit or discard bit. A decision within one cycle of the end, or a header
+accepted in the four cycles before it, can go either way, so the prediction is a range and the
+counter must lie in it.
 
 The path reference has no thermal state, so it cannot predict a budget decision. In a test that
 also writes the word trace, it takes each layer's decision from the observation points: an admit
@@ -149,7 +159,8 @@ tag of its own, which the reference uses to match records.
 
 dv/tests.list runs ``random_mixed`` at seed 701 and, from a random initial state, at seed 702.
 dv/tests_long.list runs six more seeds with 1,000 layers per part, two of them from a random
-initial state. In the simulator one run of dv/tests.list took about a minute on eight jobs, of
+initial state, and the seeds of the random tests at which a failure was once found, in every
+build. In the simulator one run of dv/tests.list took about a minute on eight jobs, of
 which each ``random_mixed`` test took 8 seconds, and dv/tests_long.list took 90 seconds.
 
 Top-level checker
@@ -157,9 +168,12 @@ Top-level checker
 
 ``mpc_top_sva`` is bound to ``mpc_top`` and sees only its ports and observation points. Its
 assertion ``a_first_decision_bound`` checks the 32-cycle bound on a layer's first decision. The
-checker follows the layer headers and shot headers on the stream and takes a layer's last beat as
-the first ``tlast`` after its header, or its record when a format error, flush or abort closed it
-sooner. The bound runs from the later of that beat and the decision of every layer ahead. It grows
+checker applies the format rules, flushes and shot state to the stream to know which headers take
+a descriptor, gives the records to those headers in order, and takes a layer's last beat as the
+first ``tlast`` after its header, or its record when a format error, flush or abort closed it
+sooner. First decisions in the log go to layers in stream order, so tags decide only for a header
+of a shot that an abort meets while it arrives, where a repeated tag leaves the layer not
+verifiable (``repeat_tags`` gives every layer the same tag). The bound runs from the later of that beat and the decision of every layer ahead. It grows
 by eight cycles when an admitted layer is discarded, which releases owed energy, and by eight more
 when a commit is requested, from eight cycles before the bound starts. A decision is an admit or
 discard bit, a flush written on the APB port, or the abort of the shot of an earlier layer, seen
@@ -210,6 +224,56 @@ Each cover point below is the case of the directed tests named beside it.
    * - budget aborts, format errors, flushes, trips, commits, ENABLE and backpressure at random
        times, and a reset in mid-traffic
      - ``random_mixed_*``
+
+Code coverage
+-------------
+
+Line and branch coverage is measured in Verilator over the top-level tests of dv/tests.list,
+dv/tests_word.list and dv/tests_options.list (``make coverage``). Each of the four builds (the
+default build and the builds without the second section, the trim and the log) is compiled once
+with a counter in every module copy, and its figure is taken over its own tests only. A point of a
+copy counts as covered only when that copy reaches it, so each of the four thermal stages and each
+of the four estimator stages is counted apart. One more figure counts each source point once over
+every copy and build. The run fails when any build is under 90%.
+
+dv/tests_options.list runs a subset of the top-level tests again in each option build, with the
+seed moved by 1000, 2000 or 3000, and the directed tests of dv/tb/tests_cover.svh in every build.
+``make test`` runs it in the simulator as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``cover_registers``
+     - every register of the build written with ones and with zeros and read back, with the
+       registers of a removed feature reading zero, and every counter cleared by a write
+   * - ``cover_thermal``
+     - every pulse at E_MAX on every stage, so E, LIFETIME, D, the closed window sum, H1 and H2
+       saturate in each stage copy, and the model taken past E_MAX and below zero. The bias is
+       committed after the layer's admission, which lets the deposits and the bias pass the
+       budget, and a trim of -E_MAX lets a second layer in on top of a saturated H1.
+   * - ``cover_start_flush``
+     - a flush swept over the end of a layer, so that it meets the start of the next layer in each
+       of the three playback stages
+
+Points that a build or a copy cannot reach are listed with their reason in
+dv/coverage/exclusions.txt, by line, build, copy and arm. These are the arms fixed by a build
+parameter, the saturation of the open window sum, which the admission keeps within the budget, and
+the held flush report of the admission, since a flush always takes the report slot. An entry that
+matches no point fails the run, and so does a listed point that a test reaches after its reset.
+The tests from a random start state can reach such a point once before the reset, and the report
+counts those apart. Only passing tests count toward coverage. The figures are in the README.
+
+A test that is known to fail is listed in dv/known_failures.txt with where it fails (the
+simulator, the coverage build or both) and why. ``make test`` and ``make coverage`` print such a
+test as KNOWN and do not count it, and a listed test that passes fails the run.
+
+The four builds are verilated at once and compiled under one job limit together with the tests.
+The default build, which runs the longest test (``word_random_energy``), is compiled first at -O1,
+so that this test starts while the option builds compile at -Og. The runtime library is compiled
+once for all four. On eight jobs the whole run took 11 minutes, of which the default build took
+3.5 minutes and the option builds were done after 8.5.
 
 Mutants
 -------

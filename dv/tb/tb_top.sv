@@ -174,6 +174,7 @@ module tb_top;
   `include "tb_scoreboard.svh"
   `include "tests_path.svh"
   `include "tests_word.svh"
+  `include "tests_cover.svh"
   `include "tests_collide.svh"
   `include "tests_collide2.svh"
   `include "tests_checks.svh"
