@@ -815,6 +815,12 @@ while a commit is pending completes with ``pslverr`` high and changes nothing.
      -
      - 0
      - cycle counter bits 47:32
+   * - 0x088
+     - VERSION
+     - RO
+     -
+     - 0x00010000
+     - 15:0 MINOR, 31:16 MAJOR
    * - 0x100 + 0x80s + 0x00
      - BUDGET_LO[s]
      - RW

@@ -364,6 +364,7 @@ module mpc_regs #(
           reg_rd_hold[HI_W-1:0] = reg_time_q[TIME_W-1:APB_DATA_W];
         end
         ADDR_TIME_HI: reg_rd_data = reg_hold_ext;
+        ADDR_VERSION: reg_rd_data = VERSION_VALUE;
         default: reg_rd_hit = 1'b0;
       endcase
     end

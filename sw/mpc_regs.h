@@ -26,6 +26,7 @@
 #define MPC_LOG_DATA(i) (0x070u + 0x4u * (unsigned)(i))
 #define MPC_TIME_LO 0x080u
 #define MPC_TIME_HI 0x084u
+#define MPC_VERSION 0x088u
 
 /* per-stage blocks */
 #define MPC_NUM_STAGES 4u
@@ -90,6 +91,13 @@
 #define MPC_CAP_SECTION2 (1u << 0)
 #define MPC_CAP_TRIM (1u << 1)
 #define MPC_CAP_LOG (1u << 2)
+
+/* VERSION */
+#define MPC_VERSION_VALUE 0x00010000u
+#define MPC_VERSION_MINOR_LSB 0u
+#define MPC_VERSION_MINOR_MASK 0xFFFFu
+#define MPC_VERSION_MAJOR_LSB 16u
+#define MPC_VERSION_MAJOR_MASK (0xFFFFu << MPC_VERSION_MAJOR_LSB)
 
 /* CTRL */
 #define MPC_CTRL_ENABLE (1u << 0)

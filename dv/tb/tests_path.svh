@@ -472,6 +472,7 @@ function automatic void register_map(ref register_t map[$]);
   map.delete();
   map.push_back('{ADDR_ID, ID_VALUE, 0});
   map.push_back('{ADDR_CAP, 32'h7, 0});
+  map.push_back('{ADDR_VERSION, 32'h0001_0000, 0});
   map.push_back('{ADDR_IRQ_STATUS, 0, 0});
   map.push_back('{ADDR_IRQ_ENABLE, 0, 32'hFF});
   map.push_back('{ADDR_TRIP_STATUS, 0, 0});
@@ -528,6 +529,7 @@ task automatic test_registers();
     end
   end
   reg_check(ADDR_ID, ID_VALUE);
+  reg_check(ADDR_VERSION, 32'h0001_0000);
   reg_write(ADDR_LOG_POP, 32'h0);
   if (u_apb.last_err) fail("pslverr on LOG_POP");
 
@@ -544,7 +546,7 @@ task automatic test_unmapped();
   logic [31:0] data;
   bit err;
   clean_start();
-  holes = '{12'h058, 12'h05C, 12'h068, 12'h06C, 12'h088, 12'h0FC, 12'h158, 12'h17C,
+  holes = '{12'h058, 12'h05C, 12'h068, 12'h06C, 12'h08C, 12'h0FC, 12'h158, 12'h17C,
             12'h2D8, 12'h300, 12'h3FC, 12'h800, 12'hFFC};
   foreach (holes[i]) begin
     reg_write(holes[i], 32'hFFFF_FFFF);

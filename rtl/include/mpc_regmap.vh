@@ -23,6 +23,7 @@ localparam [11:0] ADDR_LOG_POP = 12'h064;
 localparam [11:0] ADDR_LOG_DATA0 = 12'h070;
 localparam [11:0] ADDR_TIME_LO = 12'h080;
 localparam [11:0] ADDR_TIME_HI = 12'h084;
+localparam [11:0] ADDR_VERSION = 12'h088;
 
 // per-stage blocks, stage s at ADDR_STAGE_BASE + s * ADDR_STAGE_STRIDE
 localparam [11:0] ADDR_STAGE_BASE = 12'h100;
@@ -55,6 +56,7 @@ localparam [11:0] ADDR_COEF_BASE = 12'h400;
 
 // fields
 localparam [31:0] ID_VALUE = 32'h4D50_4343;
+localparam [31:0] VERSION_VALUE = 32'h0001_0000;
 localparam CTRL_ENABLE = 0;
 localparam CTRL_COMMIT = 1;
 localparam CTRL_FLUSH = 2;
