@@ -2,11 +2,19 @@ Verification
 ============
 
 The block is verified at two levels. The hardest units (intake, playback, estimator, thermal
-model, admission, wake scheduler with the trip unit) have testbenches of their own with an
-independent model in the bench. The top-level testbench drives the block through its ports only
-and checks it against reference models written from the interface specification. Bound checkers
-hold the concurrent assertions of every unit and run in every test. Every test runs in the
-simulator, and ``make test`` runs them all.
+model, admission, wake scheduler with the trip unit) and the event log have testbenches of their
+own with an independent model in the bench. The top-level testbench drives the block through its
+ports only and checks it against reference models written from the interface specification.
+Bound checkers hold the concurrent assertions of every unit and run in every test. Every test
+runs in the simulator, and ``make test`` runs them all.
+
+The log's testbench (dv/unit/log) drives the log's inputs directly, because no stimulus at the
+ports overruns its staging queue. It offers trip, admission and format error entries in the same
+cycles for long spells, with the log full and with it open, and compares the count, LOST, the
+head entry and both events with a model in every cycle. Every entry read must also be one
+offered after the previous entry read, and the entries read, held and lost must add up to those
+offered. It defines ``MPC_SVA_LOG_OVERRUN``, which leaves out the checker's assertion that the
+staging queue never overflows.
 
 Top-level testbench
 -------------------
@@ -224,6 +232,9 @@ Each cover point below is the case of the directed tests named beside it.
    * - budget aborts, format errors, flushes, trips, commits, ENABLE and backpressure at random
        times, and a reset in mid-traffic
      - ``random_mixed_*``
+   * - a staging overrun of the log with the log full and with it open, LOST saturated, and LOST
+       cleared in the cycle of a loss
+     - ``log_directed``, ``log_staging_*``, ``log_saturate_*``
 
 Code coverage
 -------------

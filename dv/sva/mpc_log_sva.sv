@@ -84,8 +84,11 @@ module mpc_log_sva (
   ap_staging_range :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) log_staging_count_q <= STAGING_DEPTH);
 
+  // the unit bench overruns the staging queue on purpose and defines MPC_SVA_LOG_OVERRUN
+`ifndef MPC_SVA_LOG_OVERRUN
   ap_staging_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) log_overflow == '0);
+`endif
 
 endmodule
 
