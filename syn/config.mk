@@ -27,9 +27,9 @@ export MACRO_PLACEMENT_TCL = $(abspath $(dir $(DESIGN_CONFIG))macro_place.tcl)
 # of the platform's list that no later step takes out again.
 export PRE_FLOORPLAN_TCL = $(abspath $(dir $(DESIGN_CONFIG))floorplan_dont_use.tcl)
 
-# hold margin at BC, of which the detailed routes take about 7 ps
-export HOLD_SLACK_MARGIN = 20
-export POST_CTS_TCL = $(abspath $(dir $(DESIGN_CONFIG))cts_hold.tcl)
+# Hold is last repaired on global routes, and the detailed routes take 5 to 7 ps of that slack
+# at BC. The margin covers that change alone, because the SDC carries the hold uncertainty.
+export HOLD_SLACK_MARGIN = 8
 
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))pnr_slack.tcl)
 

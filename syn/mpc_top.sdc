@@ -1,6 +1,7 @@
 # 450 MHz, ASAP7 units are picoseconds
 create_clock -name clk -period 2222 [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 set sync_inputs [get_ports {psel penable pwrite paddr* pwdata* pstrb* pprot* s_axis_tvalid s_axis_tdata* s_axis_tlast therm_valid therm_stage* therm_code*}]
 set_input_delay -clock clk -max 600 $sync_inputs

@@ -12,6 +12,8 @@ from pathlib import Path
 
 SLACK_ROW = re.compile(r"^(\S+) \((\S+)\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)$")
 INSTANCE = re.compile(r"^\s*([A-Za-z_]\w*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+HOLD_INSERTED = re.compile(r"^\[INFO RSZ-0032\] Inserted (\d+) hold buffers\.$")
+HOLD_CLEAN = re.compile(r"^\[INFO RSZ-0033\] No hold violations found\.$")
 SLACK_OTHER = re.compile(
     r"^(|(max_delay/setup|min_delay/hold) group \S+|\s*Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+|No paths found\.)$"
 )
@@ -82,6 +84,22 @@ def violations(path):
     return count
 
 
+def hold_buffers(logs):
+    total = 0
+    stated = False
+    for path in sorted(logs.glob("*.log")):
+        for line in read(path).splitlines():
+            match = HOLD_INSERTED.match(line)
+            if match:
+                total += int(match.group(1))
+                stated = True
+            elif HOLD_CLEAN.match(line):
+                stated = True
+    if not stated:
+        raise ReportError(f"{logs}: no stage log states the hold buffers inserted")
+    return total
+
+
 def metrics(path):
     try:
         return json.loads(read(path))
@@ -145,6 +163,7 @@ def main():
         taps = metric(final, "finish__design__instance__count__class:tap_cell")
         registers = metric(final, "finish__design__instance__count__class:sequential_cell")
         macros = metric(final, "finish__design__instance__count__macros")
+        hold = hold_buffers(logs)
 
         patterns = dont_use_patterns(work)
         counts = cell_counts(results / "6_final.v")
@@ -160,6 +179,7 @@ def main():
         ("core area", f"{core_area:.0f} um2"),
         ("utilization", f"{100 * utilization:.1f} %"),
         ("cells", f"{cells - taps} without fill and taps, {registers} registers, {macros} macros"),
+        ("hold buffers", f"{hold} inserted by hold repair"),
         ("DRC violations", f"{drc}"),
         ("power at WC", f"{1000 * watts['WC']:.1f} mW"),
         ("power at BC", f"{1000 * watts['BC']:.1f} mW"),
