@@ -178,6 +178,7 @@ module tb_top;
   `include "tests_collide.svh"
   `include "tests_collide2.svh"
   `include "tests_checks.svh"
+  `include "tests_saturate.svh"
 
   initial begin
     bit found;
