@@ -29,6 +29,10 @@ at most one wake per cycle and four in any 32 cycles, also across resets. A ther
 real arithmetic (``thermal_plant``) turns the issued pulses and the awake generators into
 thermometer samples.
 
+The monitors of the testbench record events on the rising edge of the clock, and the test
+threads wake on the same edge. The simulator and Verilator run them in different orders, so a test
+that reads or clears the records of the edge on which it woke first waits for the falling edge.
+
 Two reference models give the expected values:
 
 - ``mpc_ref_pkg`` is the bit-exact transaction-level model of the path. It applies every format

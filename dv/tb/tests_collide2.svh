@@ -36,7 +36,14 @@ always @(posedge clk) begin
   end
 end
 
+// The records of a rising edge are read or cleared only from its falling edge, because the
+// simulators wake the monitor above and the test on the same rising edge in different orders.
+task automatic c2_settle();
+  @(negedge clk);
+endtask
+
 task automatic c2_clear_events();
+  c2_settle();
   c2_format_evts.delete();
   c2_trip_sets.delete();
   c2_flushes.delete();
@@ -225,6 +232,7 @@ task automatic c2_irq_sweep(input string name, input int bit_index, input int so
         if (irq !== 1'b1) irq_fell = 1'b1;
       end
     join
+    c2_settle();
     event_cycle = source == 0 ? c2_first(c2_format_evts) : c2_first(c2_trip_sets);
     write_cycle = c2_first(c2_writes);
     reg_read(ADDR_IRQ_STATUS, status);
@@ -272,6 +280,8 @@ task automatic c2_trip_clear_sweep(output bit hit);
       set_cycle = c2_first(c2_trip_sets);
       if (set_cycle >= 0 && cycle > set_cycle + 2 && gen_drive_en[0] !== 1'b0) drive_back = 1'b1;
     end
+    c2_settle();
+    set_cycle = c2_first(c2_trip_sets);
     if (set_cycle < 0) fail("no trip set in the attempt");
     reg_read(ADDR_TRIP_STATUS, status);
     c2_read_counter(ADDR_CNT_TRIP, trips);
