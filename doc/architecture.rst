@@ -116,7 +116,10 @@ reset.
    * - ``int_est_*``
      - token stream to the estimator, at most one per cycle: one pulse token per written pulse,
        then one close token (``int_est_close``) per descriptor with length, distinct channel
-       counts per class, shot sequence number, tag, shot id and discard flag
+       counts per class, the counts per class of those channels that the previous layer also
+       uses, the previous layer's length, shot sequence number, tag, shot id and discard flag.
+       A shared channel is counted when the layer first uses it, against the used mask of the
+       previous layer, which is replaced when a layer closes and cleared by reset.
    * - ``int_cur_seq``
      - internal sequence number of the intake's current shot. It advances at the first layer
        header of each shot, so shots without layers take no number and at most nine numbers are
@@ -132,8 +135,8 @@ reset.
      - the decision group is copied at the end of this cycle. Admission raises it for one cycle
        while ``reg_dec_commit_req`` is high and no evaluation is under way.
    * - ``est_rec_*``
-     - a complete layer record, in stream order: pulse energy and bias estimate per stage and the
-       close token's fields
+     - a complete layer record, in stream order: pulse energy, full bias estimate G and kept
+       bias estimate GK per stage, the reach LEAD + V + 24 and the close token's fields
    * - ``est_idle``
      - no token is in the estimator and none is at its input
    * - ``adm_admit[d]``, ``adm_discard[d]``
@@ -142,6 +145,10 @@ reset.
    * - ``adm_abort_valid``, ``adm_abort_seq``
      - abort of the shot with that sequence number. The intake closes its open layer as
        discarded and drops up to the next shot header if it is still in that shot.
+   * - ``adm_charge_valid``, ``adm_charge_desc``, ``adm_charge_bias``
+     - the bias estimate charged to a layer, in the cycle in which ``mpc_owed`` adds it to CAP. The
+       admit bit rises in the next cycle, unless a discard in this cycle wins over the admit, and
+       the charge stays in OB as any discarded layer's bias does.
    * - ``adm_dep_valid``, ``adm_dep_pulse``
      - a layer's pulse energy, sent in the cycle after its ``pb_end``. In that cycle it is still in
        O. From the next cycle on it is in D and no longer in O. ``adm_dep_pulse`` is zero in every
@@ -195,10 +202,39 @@ rows, while the top two coefficient bits are shift-adds. The 64-bit product sum 
 three stages, followed by the shift with guard and sticky bits, the rounding increment in two
 halves with saturation, and the 48-bit saturating accumulate. No pipeline stage holds more than
 one 16 x 16 multiply. Close tokens travel down the same
-pipeline, so a layer's record leaves after its last pulse. The bias estimate is formed from the
+pipeline, so a layer's record leaves after its last pulse. The full bias estimate G is formed from the
 close token in a short side pipeline of its own. The window count floor(B / 64) + 2 is formed
 from B in parallel with the product and is added together with the rounding increment in the
 last stage. It is forced to zero for a layer without pulses, so such a layer's estimate is 0.
+
+The kept estimate GK has a side pipeline beside that of G. It takes the close token in stage 1,
+two stages ahead of G, because it needs two products of the size of X * B. These are formed on
+consecutive stages, so no stage holds more partial products than G's does, and GK leaves in the
+same record as G without added latency. Both products are split into 8 x 8 pieces as for G. The
+force to zero is taken from G, since X = XK + XW.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - stage
+     - GK side pipeline
+   * - 2
+     - k_c, set to zero when Lp is under 24, and w_c = n_c - k_c
+   * - 3
+     - V from m, LEAD + 24 - Lp, the class terms of XW
+   * - 4
+     - BW, LEAD + V, the start gap LEAD + V + 24 - Lp, XW, the class terms of XK
+   * - 5
+     - BK with the gap clamped to [0, LEAD + V], floor(BW / 64) + 2, XK, the rows of XW * BW
+   * - 6
+     - the rows of XW * BW reduced to two, the rows of XK * BK
+   * - 7
+     - all seven rows reduced to two
+   * - 8, 9
+     - carry-propagate sum in two halves with the carry registered between them
+   * - 10
+     - the rounding increment and the window count added, the reach LEAD + V + 24
 
 Registers and commit
 ~~~~~~~~~~~~~~~~~~~~
@@ -235,14 +271,25 @@ from cycle 8), and ``thm_publish`` is high in window cycle 29.
 Admission
 ~~~~~~~~~
 
-Records enter a per-descriptor table. The evaluation pipeline samples M, D and O in one cycle,
-adds the layer's energies and compares each stage against its budget over a few cycles. The
-eight terms of a stage (M, D, OE, the two bias counters of OB, E, G and the budget) are reduced
-in a carry-save tree to a sum and a carry word, and the sign is resolved in two halves on the
-next two cycles. After an admit the next evaluation waits until O includes it, and no
-evaluation starts while a release of discarded energy is under way. A flush or trip abort that
-discards an admitted layer in the sample cycle cancels the evaluation, because its release is
-queued only at the end of that cycle.
+Records enter a per-descriptor table, which keeps E, G, GK and the reach of each layer. The
+evaluation pipeline samples M, D and O in one cycle, adds the layer's energies and compares each
+stage against its budget over a few cycles. The eight terms of a stage (M, D, OE, the two bias
+counters of OB, E, the charged bias estimate and the budget) are reduced in a carry-save tree to
+a sum and a carry word, and the sign is resolved in two halves on the next two cycles. After an
+admit the next evaluation waits until O includes it, and no evaluation starts while a release of
+discarded energy is under way. A flush or trip abort that discards an admitted layer in the sample
+cycle cancels the evaluation, because its release is queued only at the end of that cycle.
+
+The charge is chosen in the cycle in which an evaluation starts, the cycle before the sample. The
+intake gives descriptors to layers in ring order, also to layers closed as discarded, so the layer
+ahead of the head is held in the descriptor before it in the ring. GK is charged when that layer is
+admitted and either has not started or is running with at least the reach of cycles left, which is
+``pb_remain`` + 1 for ``pb_run_desc``. Otherwise G is charged. The chosen estimate is loaded with E
+for the sample, and only the choice bit follows the evaluation down the pipeline. At the decision
+stage the bit selects the estimate from the table again for ``mpc_owed``. A record that arrives on
+the descriptor before a layer after the layer's own belongs to a newer layer, and a flag per
+descriptor keeps such a record from being taken for the layer ahead. A deferred layer is charged
+afresh at each evaluation. The admit bit rises six cycles after the evaluation starts.
 
 While ``reg_dec_commit_req`` is high, no evaluation starts. ``adm_commit_go`` is raised in the
 first cycle after the evaluation in flight has left stage four, so the decision group is copied
@@ -261,12 +308,12 @@ release takes that release in its own cycle. A release leaves OE two cycles afte
 eight layers discarded at once have left by the tenth cycle. The update is a carry-save step followed by a
 carry-select adder of two halves.
 
-OB needs no subtraction per descriptor. Each stage keeps two counters of E_W + 5 bits: CAP, the
-sum of the bias estimates of every layer granted so far, and USED, the bias taken or released
-so far. OB is CAP - USED and enters the projection as CAP + ~USED, with the missing one in the
-free low bit of the carry word. An admit adds G to CAP and stores the new CAP as the end mark of
-the descriptor. A free of a granted descriptor makes its end mark the newest retire mark, and
-each bias_w captures the newest mark for the next one.
+OB needs no subtraction per descriptor. Each stage keeps two counters of E_W + 5 bits: CAP, the sum
+of the bias estimates of every layer granted so far, and USED, the bias taken or released so far.
+OB is CAP - USED and enters the projection as CAP + ~USED, with the missing one in the free low bit
+of the carry word. An admit adds the charged bias estimate to CAP and stores the new CAP as the end
+mark of the descriptor. A free of a granted descriptor makes its end mark the newest retire mark,
+and each bias_w captures the newest mark for the next one.
 
 A bias_w sets USED to min(max(USED + bias_w, mark), CAP), where mark is the retire mark
 captured at the previous bias_w and CAP is taken in the cycle after ``thm_bias_valid``, so a

@@ -318,28 +318,48 @@ where k[s][c] is the 18-bit unsigned coefficient, shift[s] is a 6-bit unsigned r
 ties to the even integer (RNE(x, 0) = x). Each pulse is narrowed once, so its rounding error is
 at most half an LSB and has no bias.
 
-A layer's pulse energy is the saturating sum of E[s] over its pulses. Its bias estimate G is an
-upper bound of the bias energy deposited on the layer's behalf (see "Bias charged to a layer"):
+A layer's pulse energy is the saturating sum of E[s] over its pulses. Each layer carries two bias
+estimates, the full estimate G and the kept estimate GK. Each is an upper bound of the bias energy
+deposited on the layer's behalf (see "Bias charged to a layer"), G in every case and GK when the
+layer ahead keeps some of the layer's generators awake. An admission charges one of them (see
+"Admission").
 
 .. code-block:: text
 
-   n_c  = number of distinct channels of class c used by the layer's pulses
-   n    = n_xy + n_flux + n_ro
-   W    = 32 * ceil(n / 4) + 32
-   B    = length + LEAD + W + 10
-   X[s] = n_xy * bias[s][xy] + n_flux * bias[s][flux] + n_ro * bias[s][ro]
-   G[s] = min(CEIL(X[s] * B, 8) + floor(B / 64) + 2, 2^48 - 1)     (X[s] > 0)
-   G[s] = 0                                                      (X[s] = 0)
+   n_c   = number of distinct channels of class c used by the layer's pulses
+   k_c   = number of those channels that the previous layer of the stream also uses,
+           or 0 when the previous layer is shorter than 24 cycles
+   w_c   = n_c - k_c
+   n     = n_xy + n_flux + n_ro
+   m     = w_xy + w_flux + w_ro
+   W     = 32 * ceil(n / 4) + 32
+   V     = 32 * ceil(m / 4) + 32
+   B     = length + LEAD + W + 10
+   BW    = length + LEAD + V + 10
+   BK    = length + 10 + min(max(LEAD + V + 24 - Lp, 0), LEAD + V)
+   X[s]  = n_xy * bias[s][xy] + n_flux * bias[s][flux] + n_ro * bias[s][ro]
+   XK[s] = k_xy * bias[s][xy] + k_flux * bias[s][flux] + k_ro * bias[s][ro]
+   XW[s] = w_xy * bias[s][xy] + w_flux * bias[s][flux] + w_ro * bias[s][ro]
+   G[s]  = min(CEIL(X[s] * B, 8) + floor(B / 64) + 2, 2^48 - 1)                    (X[s] > 0)
+   GK[s] = min(CEIL(XK[s] * BK + XW[s] * BW, 8) + floor(BW / 64) + 2, 2^48 - 1)    (X[s] > 0)
+   G[s]  = GK[s] = 0                                                              (X[s] = 0)
 
-CEIL(x, n) divides x by 2^n and rounds up. B bounds the cycles for which each of the layer's
-generators is charged to it: the wake window W, LEAD, the layer's length, 8 cycles of planning
-slack and the gating delay of 2 cycles after the layer ends. Bias is rounded to the nearest LSB
-once per window (bias_w below), and the charge of B cycles can touch at most floor(B / 64) + 2
-windows, so one LSB per window covers that rounding. A stage whose biases are zero for the
-layer's classes gets no bias_w from its generators, so its estimate is 0. bias[s][c] is a 16-bit unsigned bias power
-per awake generator in units of 2^-8 energy units per cycle. An empty layer has pulse energy 0
-and bias estimate 0. Layers are estimated with the coefficients, shifts, biases and LEAD that
-are active while they are estimated, which COMMIT keeps constant over a layer.
+The previous layer of the stream is the layer closed just before this one, whatever its fate, and
+Lp is its length. The first layer after a reset has none, so its k_c are 0. With every k_c zero,
+V is W and GK equals G, and GK never exceeds G. CEIL(x, n) divides x by 2^n and rounds up.
+
+B bounds the cycles for which each of the layer's generators is charged to it: the wake window
+W, LEAD, the layer's length, 8 cycles of planning slack and the gating delay of 2 cycles after
+the layer ends. BW is the same bound with the wake window formed from the generators that are
+not kept, and BK bounds a kept generator by the layer's length, the same 10 cycles and the start
+gap, the cycles by which the layer can start after the previous layer ends. Bias is rounded to
+the nearest LSB once per window (bias_w below), and a charge of B cycles can touch at most
+floor(B / 64) + 2 windows, so one LSB per window covers that rounding. A stage whose biases are
+zero for the layer's classes gets no bias_w from its generators, so its estimates are 0.
+bias[s][c] is a 16-bit unsigned bias power per awake generator in units of 2^-8 energy units per
+cycle. An empty layer has pulse energy 0 and bias estimates 0. Layers are estimated with the
+coefficients, shifts, biases and LEAD that are active while they are estimated, which COMMIT keeps
+constant over a layer.
 
 LIFETIME[s] is the saturating sum of E[s] over every pulse that was written to the queue since
 reset, whatever the fate of its layer.
@@ -432,8 +452,8 @@ discarded. For each stage the admission unit projects
 
    P[s] = M[s] + D[s] + O[s] + E[s] + G[s]
 
-where E and G are the layer's pulse energy and bias estimate and O[s] is the energy still owed
-by admitted layers that have not ended. M, D and O are taken in the same cycle. The layer is
+where E is the layer's pulse energy, G is its charged bias estimate (below) and O[s] is the
+energy still owed by admitted layers that have not ended. M, D and O are taken in the same cycle. The layer is
 admitted when P[s] <= BUDGET[s] for every stage, so a layer that lands exactly on a budget is
 admitted. Otherwise the layer is deferred. A deferred layer is evaluated again once the COOLDOWN
 active at its deferral has passed and a new M has been published since the deferral. A failed
@@ -445,13 +465,22 @@ is being released or the decision parameters are being copied by a commit (up to
 more for each). An evaluation uses the budgets, COOLDOWN and DEFER_MAX active
 when it starts, and a commit never copies them while an evaluation is under way.
 
+An evaluation charges the kept estimate GK in place of G when, in the cycle before it takes M, D
+and O, the previous layer of the stream is admitted and not discarded, and either has not
+started or is running with at least LEAD + V + 24 of its cycles still to come (its T plus its
+length minus the current cycle, LEAD and V as in the layer's own estimate). Otherwise it charges G.
+That cycle is the evaluation's first cycle, and the admit bit of a layer it admits rises six
+cycles later.
+An admission adds the charged estimate to OB and writes nothing else of the choice. A deferred
+layer is charged afresh at each evaluation.
+
 Owed energy
 ~~~~~~~~~~~
 
 The owed energy of a stage is O[s] = OE[s] + OB[s], the pulse energy and the bias still owed by
 admitted layers.
 
-- When a layer is admitted, its E[s] is added to OE[s] and its G[s] to OB[s].
+- When a layer is admitted, its E[s] is added to OE[s] and its charged bias estimate to OB[s].
 - A layer's E[s] leaves OE[s] in the cycle in which it is deposited into the open window. When
   an admitted layer is discarded before it starts (by a trip abort or a flush), its E[s] leaves
   OE[s] within ten cycles of the discard, and no evaluation samples O in between.
@@ -487,6 +516,25 @@ always charged to some layer. Because bias is taken from the front of the queue 
 remainder leaves only after two more windows have been taken, OB[s] never runs out while bias
 charged to an admitted layer is still to come.
 
+The kept estimate rests on the layer P just before the charged layer L. When GK is charged, P is
+admitted and its end is far enough off that L's wakes begin no later than the cycle in which P
+ends. L's admit bit rises six cycles after the evaluation's first cycle (see "Admission"), and
+its wakes begin within four cycles of the latest of that bit, the cycle in which P's wakes are all
+granted and the first cycle that its window allows, which is at least LEAD + 40 cycles before P's
+expected end (see "Wake and power gating"). A generator that L shares with P is then never gated
+between the two layers, and it is charged to P, or to an older layer, until two cycles after P
+ends. It is charged to L for at most L's length and the start gap after that. The wake rule bounds
+the start gap by LEAD + V + 20 - Lp when P had not started at the evaluation, and to zero when P
+was running. Every generator that L shares with P is powered or granted when L's wakes begin, so
+L's wake window is formed from at most m generators, and each generator that L does not share
+with P is charged to L for at most BW cycles. A flush discards every layer
+that has not started, so it never discards P and keeps L. The cases that are charged G in full
+are the ones the kept estimate cannot bound with this argument: a previous layer that is
+discarded, shorter than 24 cycles, already ended or ending too soon, and the first layer after a
+reset. A trip, which can discard P and keep L, and a commit of biases or LEAD break the kept bound
+as they break the full one (see "Budget invariant"). The cap on BK applies only when Lp is below
+24, where every k_c is 0 and BK is not used.
+
 Budget invariant
 ~~~~~~~~~~~~~~~~
 
@@ -494,7 +542,7 @@ An admission ensures M + D + O <= BUDGET for each stage in its cycle. A publish 
 D by M and lets the model decay, a pulse deposit moves energy from O to D, and bias_w moves
 energy from O to D, so none of them raises M + D + O. Hence, while the trim is zero (a build
 without it, or TRIM_LIMIT zero), the budgets, biases and LEAD are not changed by a commit and no
-trip has set since the admitted layers were admitted, M[s] + D[s] + O[s] <= BUDGET[s] holds in
+trip has set since the admitted layers were estimated, M[s] + D[s] + O[s] <= BUDGET[s] holds in
 every cycle after an admission, except in the two cycles in which a bias_w is in D and not yet
 taken from OB. A trip breaks the bound because a layer whose wakes had begun before the trip is
 woken again after the clear, and its estimate has already paid for the cycles it was awake
@@ -554,16 +602,21 @@ Generators are power-gated while idle. A wake is a rising edge of ``gen_power_en
 - Wakes are planned for admitted layers one layer at a time, in stream order. A layer's wakes
   begin once every admitted layer ahead of it that has not started has been granted all its wakes,
   and no earlier than its expected start minus LEAD minus (32 x ceil(n/4) + 32) minus 8 cycles of
-  planning slack, where n counts its generators that are asleep. Its expected start is the
-  expected end of the layer ahead: the running layer's start plus its length, or, for an admitted
-  layer ahead that has not started, the later of its own expected start and the cycle in which it
-  will be ready, plus its length. A layer admitted when every layer ahead of it has started or
-  been discarded, and whose expected start is then at most LEAD + 40 cycles away, begins its wakes
-  in the cycle in which its admit bit rises, unless a trip or a discard of a layer that has not
-  started falls in that cycle or the three before it, or a layer starts in that cycle or the two
-  before it. With no layer running and none ahead, this is every admission. A layer whose wakes
-  have begun is planned until it ends or is discarded. Deferred, undecided and discarded layers
-  wake nothing.
+  planning slack, where n counts its generators that are neither powered nor granted in the cycle
+  in which its wakes begin. Its expected start is the expected end of the layer ahead: the running
+  layer's start plus its length, or, for an admitted layer ahead that has not started, the later
+  of its own expected start and the cycle in which it will be ready, plus its length. With no
+  admitted layer ahead that has not started, it is the running layer's end, or the current cycle
+  when no layer runs. A layer next in line whose window is open begins its wakes within four cycles
+  of the later of its admit bit and the cycle in which the layers ahead have all their wakes
+  granted, and one cycle later for each discarded layer that is ahead of it in that cycle, whether
+  or not that layer has been freed since. A layer admitted when every layer ahead of it has
+  started or been discarded, and whose expected start is then at most LEAD + 40 cycles away,
+  begins its wakes in the cycle in which its admit bit rises, unless a trip or a discard of a
+  layer that has not started falls in that cycle or the three before it, or a layer starts in
+  that cycle or the two before it. With no layer running and none ahead, this is every
+  admission. A layer whose wakes have begun is planned until it ends or is discarded. Deferred,
+  undecided and discarded layers wake nothing.
 - A layer therefore starts no more than LEAD + 32 x ceil(n/4) + 32 + 8 cycles after its wakes
   begin, unless a trip sets in between. This bound is what the bias estimate charges.
 - When a layer ends or is stopped, and when a layer that has not started is discarded, every
@@ -1008,6 +1061,11 @@ descriptors in stream order, so the n-th layer header since reset that takes a d
      - meaning
    * - ``est_rec_valid``, ``est_rec_desc``, ``est_rec_pulse``, ``est_rec_bias``, ``est_rec_tag``
      - a layer's record: pulse energy E and bias estimate G, stage s in bits 48s+47:48s
+   * - ``est_rec_kept``, ``est_rec_reach``
+     - the same record's kept estimate GK (as ``est_rec_bias``) and LEAD + V + 24
+   * - ``adm_charge_valid``, ``adm_charge_desc``, ``adm_charge_bias``
+     - the charged bias estimate of a layer, in the cycle it is added to OB, also when a discard
+       wins over the admit in that cycle
    * - ``thm_publish``, ``thm_model``, ``thm_h1``, ``thm_h2``, ``thm_trim``
      - the published M, H1, H2 and trim (49 bits a stage), new in the cycle of ``thm_publish``
    * - ``thm_pend``, ``thm_bias_valid``, ``thm_bias_dep``

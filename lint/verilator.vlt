@@ -5,6 +5,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 // the testbench
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mpc_top.v" -match "*pb_end_stopped*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mpc_top.v" -match "*'adm_dep_valid'*"
+// the charged bias estimate of an admission is an observation point for the testbench
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mpc_top.v" -match "*'adm_charge_*"
 // a build without the log leaves the log's event and control nets without a reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mpc_top.v" -match "*_log_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mpc_top.v" -match "*'reg_time'*"

@@ -5,6 +5,8 @@ module mpc_admission (
     est_rec_desc,
     est_rec_pulse,
     est_rec_bias,
+    est_rec_kept,
+    est_rec_reach,
     est_rec_seq,
     est_rec_tag,
     est_rec_shot,
@@ -16,6 +18,9 @@ module mpc_admission (
     pb_end_desc,
     pb_free_valid,
     pb_free_desc,
+    pb_running,
+    pb_run_desc,
+    pb_remain,
     thm_model,
     thm_pend,
     thm_publish,
@@ -33,6 +38,9 @@ module mpc_admission (
     adm_abort_seq,
     adm_dep_valid,
     adm_dep_pulse,
+    adm_charge_valid,
+    adm_charge_desc,
+    adm_charge_bias,
     adm_admit_evt,
     adm_defer_evt,
     adm_abort_evt,
@@ -53,6 +61,7 @@ module mpc_admission (
   localparam PROJ_W = P_W + 1;
   localparam STAGE_PROJ_W = NUM_STAGES * PROJ_W;
   localparam PROJ_HALF_W = PROJ_W / 2;
+  localparam REACH_W = LEAD_W + 1;
   localparam [NUM_DESC-1:0] DESC_ONE = {{(NUM_DESC - 1) {1'b0}}, 1'b1};
   localparam [PROJ_W-E_W-1:0] PROJ_PAD = {(PROJ_W - E_W) {1'b0}};
 
@@ -62,6 +71,8 @@ module mpc_admission (
   input wire [DESC_W-1:0] est_rec_desc;
   input wire [STAGE_E_W-1:0] est_rec_pulse;
   input wire [STAGE_E_W-1:0] est_rec_bias;
+  input wire [STAGE_E_W-1:0] est_rec_kept;
+  input wire [REACH_W-1:0] est_rec_reach;
   input wire [SEQ_W-1:0] est_rec_seq;
   input wire [TAG_W-1:0] est_rec_tag;
   input wire [SHOT_W-1:0] est_rec_shot;
@@ -73,6 +84,9 @@ module mpc_admission (
   input wire [DESC_W-1:0] pb_end_desc;
   input wire pb_free_valid;
   input wire [DESC_W-1:0] pb_free_desc;
+  input wire pb_running;
+  input wire [DESC_W-1:0] pb_run_desc;
+  input wire [LEN_W-1:0] pb_remain;
   input wire [STAGE_E_W-1:0] thm_model;
   input wire [STAGE_E_W-1:0] thm_pend;
   input wire thm_publish;
@@ -90,6 +104,9 @@ module mpc_admission (
   output wire [SEQ_W-1:0] adm_abort_seq;
   output wire adm_dep_valid;
   output wire [STAGE_E_W-1:0] adm_dep_pulse;
+  output wire adm_charge_valid;
+  output wire [DESC_W-1:0] adm_charge_desc;
+  output wire [STAGE_E_W-1:0] adm_charge_bias;
   output wire adm_admit_evt;
   output wire adm_defer_evt;
   output wire adm_abort_evt;
@@ -153,6 +170,9 @@ module mpc_admission (
   reg [NUM_DESC*DEFER_W-1:0] adm_defers_q;
   reg [TABLE_E_W-1:0] adm_pulse_q;
   reg [TABLE_E_W-1:0] adm_bias_q;
+  reg [TABLE_E_W-1:0] adm_kept_q;
+  reg [NUM_DESC*REACH_W-1:0] adm_reach_q;
+  reg [NUM_DESC-1:0] adm_prev_reused_q;
 
   reg [DESC_W-1:0] adm_head_q;
   reg [COOLDOWN_W-1:0] adm_cool_q;
@@ -170,16 +190,20 @@ module mpc_admission (
   reg [DESC_W-1:0] adm_eval_desc_s1;
   reg [STAGE_E_W-1:0] adm_pulse_s1;
   reg [STAGE_E_W-1:0] adm_bias_s1;
+  reg adm_kept_s1;
   reg adm_eval_s2;
   reg [DESC_W-1:0] adm_eval_desc_s2;
+  reg adm_kept_s2;
   reg [NUM_STAGES*PROJ_W-1:0] adm_proj_sum_s2;
   reg [NUM_STAGES*PROJ_W-1:0] adm_proj_carry_s2;
   reg adm_eval_s3;
   reg [DESC_W-1:0] adm_eval_desc_s3;
+  reg adm_kept_s3;
   reg [NUM_STAGES*PROJ_HALF_W-1:0] adm_proj_high_s3;
   reg [NUM_STAGES-1:0] adm_proj_low_carry_s3;
   reg adm_eval_s4;
   reg [DESC_W-1:0] adm_eval_desc_s4;
+  reg adm_kept_s4;
   reg [NUM_STAGES-1:0] adm_over_s4;
 
   // report slots and outputs
@@ -216,6 +240,7 @@ module mpc_admission (
   wire own_add_apply;
   wire [DESC_W-1:0] own_add_desc;
   wire own_release_busy;
+  wire [STAGE_E_W-1:0] own_add_bias;
   wire [STAGE_PROJ_W-1:0] own_owed_pulse;
   wire [NUM_STAGES*2-1:0] own_owed_carry;
   wire [STAGE_PROJ_W-1:0] own_bias_cap;
@@ -299,6 +324,18 @@ module mpc_admission (
   wire adm_eval_start = adm_head_ready & ~adm_eval_busy & ~own_release_busy & ~reg_dec_commit_req;
   wire adm_head_advance = |(adm_head_bit & adm_queued_q & ~adm_undecided);
   wire [NUM_DESC-1:0] adm_advance_bit = {NUM_DESC{adm_head_advance}} & adm_head_bit;
+
+  // charge of the head, chosen in the cycle before the sample
+  wire [DESC_W-1:0] adm_prev_desc = adm_head_q - 1'b1;
+  wire [REACH_W-1:0] adm_prev_left = {1'b0, pb_remain} + 1'b1;
+  wire adm_prev_running = pb_running & (pb_run_desc == adm_prev_desc);
+  wire adm_prev_far = adm_prev_left >= adm_reach_q[adm_head_q*REACH_W+:REACH_W];
+  wire adm_charge_kept = adm_admit_q[adm_prev_desc] & ~adm_prev_reused_q[adm_head_q] &
+      (adm_prev_running ? adm_prev_far : ~adm_started_q[adm_prev_desc]);
+  wire [STAGE_E_W-1:0] adm_charge_head = adm_charge_kept ?
+      adm_kept_q[adm_head_q*STAGE_E_W+:STAGE_E_W] : adm_bias_q[adm_head_q*STAGE_E_W+:STAGE_E_W];
+  wire [STAGE_E_W-1:0] adm_charge_dec = adm_kept_s4 ?
+      adm_kept_q[adm_dec_desc*STAGE_E_W+:STAGE_E_W] : adm_bias_q[adm_dec_desc*STAGE_E_W+:STAGE_E_W];
 
   // per-stage arithmetic
   wire [NUM_STAGES*PROJ_W-1:0] adm_proj_sum;
@@ -470,11 +507,22 @@ module mpc_admission (
       always @(posedge clk) begin
         if (adm_arrive_bit[g]) begin
           adm_pulse_q[g*STAGE_E_W+:STAGE_E_W] <= est_rec_pulse;
-          adm_bias_q[g*STAGE_E_W+:STAGE_E_W]  <= est_rec_bias;
+          adm_bias_q[g*STAGE_E_W+:STAGE_E_W] <= est_rec_bias;
+          adm_kept_q[g*STAGE_E_W+:STAGE_E_W] <= est_rec_kept;
+          adm_reach_q[g*REACH_W+:REACH_W] <= est_rec_reach;
         end
       end
     end
   endgenerate
+
+  // a record on the descriptor before d that arrives after d's own belongs to a newer layer, which
+  // is never the layer ahead of d
+  wire [NUM_DESC-1:0] adm_arrive_next = {adm_arrive_bit[NUM_DESC-2:0], adm_arrive_bit[NUM_DESC-1]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) adm_prev_reused_q <= {NUM_DESC{1'b0}};
+    else adm_prev_reused_q <= (adm_prev_reused_q & ~adm_arrive_bit) | adm_arrive_next;
+  end
 
   // head, cooldown, running layer, last abort
   always @(posedge clk or negedge rst_n) begin
@@ -526,7 +574,7 @@ module mpc_admission (
       .thm_bias_valid  (thm_bias_valid),
       .thm_bias_dep    (thm_bias_dep),
       .adm_rec_pulse   (adm_pulse_q),
-      .adm_rec_bias    (adm_bias_q),
+      .adm_add_bias    (adm_charge_dec),
       .adm_admit_load  (adm_admit_load),
       .adm_dec_desc    (adm_dec_desc),
       .adm_discard_now (adm_discard_now),
@@ -534,6 +582,7 @@ module mpc_admission (
       .own_add_apply   (own_add_apply),
       .own_add_desc    (own_add_desc),
       .own_release_busy(own_release_busy),
+      .own_add_bias    (own_add_bias),
       .own_dep_valid   (adm_dep_valid),
       .own_dep_pulse   (adm_dep_pulse),
       .own_owed_pulse  (own_owed_pulse),
@@ -553,6 +602,10 @@ module mpc_admission (
       adm_eval_desc_s2 <= {DESC_W{1'b0}};
       adm_eval_desc_s3 <= {DESC_W{1'b0}};
       adm_eval_desc_s4 <= {DESC_W{1'b0}};
+      adm_kept_s1 <= 1'b0;
+      adm_kept_s2 <= 1'b0;
+      adm_kept_s3 <= 1'b0;
+      adm_kept_s4 <= 1'b0;
     end else begin
       adm_eval_s1 <= adm_eval_start;
 
@@ -568,13 +621,17 @@ module mpc_admission (
       adm_eval_desc_s2 <= adm_eval_desc_s1;
       adm_eval_desc_s3 <= adm_eval_desc_s2;
       if (adm_eval_s3) adm_eval_desc_s4 <= adm_eval_desc_s3;
+      adm_kept_s1 <= adm_charge_kept;
+      adm_kept_s2 <= adm_kept_s1;
+      adm_kept_s3 <= adm_kept_s2;
+      if (adm_eval_s3) adm_kept_s4 <= adm_kept_s3;
     end
   end
 
   // evaluation pipeline data
   always @(posedge clk) begin
     adm_pulse_s1 <= adm_pulse_q[adm_head_q*STAGE_E_W+:STAGE_E_W];
-    adm_bias_s1 <= adm_bias_q[adm_head_q*STAGE_E_W+:STAGE_E_W];
+    adm_bias_s1 <= adm_charge_head;
     adm_proj_sum_s2 <= adm_proj_sum;
     adm_proj_carry_s2 <= adm_proj_carry;
     adm_proj_high_s3 <= adm_proj_high;
@@ -680,6 +737,9 @@ module mpc_admission (
   assign adm_discard = adm_discard_q;
   assign adm_abort_valid = adm_abort_valid_q;
   assign adm_abort_seq = adm_abort_seq_q;
+  assign adm_charge_valid = own_add_apply;
+  assign adm_charge_desc = own_add_desc;
+  assign adm_charge_bias = own_add_bias;
   assign adm_admit_evt = adm_admit_evt_q;
   assign adm_defer_evt = adm_defer_evt_q;
   assign adm_abort_evt = adm_abort_valid_q;

@@ -11,6 +11,10 @@ module mpc_estimator (
     int_est_count_xy,
     int_est_count_flux,
     int_est_count_ro,
+    int_est_keep_xy,
+    int_est_keep_flux,
+    int_est_keep_ro,
+    int_est_prev_length,
     int_est_seq,
     int_est_tag,
     int_est_shot,
@@ -23,6 +27,8 @@ module mpc_estimator (
     est_rec_desc,
     est_rec_pulse,
     est_rec_bias,
+    est_rec_kept,
+    est_rec_reach,
     est_rec_seq,
     est_rec_tag,
     est_rec_shot,
@@ -36,6 +42,7 @@ module mpc_estimator (
   localparam STAGE_E_W = NUM_STAGES * E_W;
   localparam COEF_TABLE_W = NUM_STAGES * NUM_CH * COEF_W;
   localparam BIAS_TABLE_W = NUM_STAGES * NUM_CLASS * BIAS_W;
+  localparam REACH_W = LEAD_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -49,6 +56,10 @@ module mpc_estimator (
   input wire [CNT_W-1:0] int_est_count_xy;
   input wire [CNT_W-1:0] int_est_count_flux;
   input wire [CNT_W-1:0] int_est_count_ro;
+  input wire [CNT_W-1:0] int_est_keep_xy;
+  input wire [CNT_W-1:0] int_est_keep_flux;
+  input wire [CNT_W-1:0] int_est_keep_ro;
+  input wire [LEN_W-1:0] int_est_prev_length;
   input wire [SEQ_W-1:0] int_est_seq;
   input wire [TAG_W-1:0] int_est_tag;
   input wire [SHOT_W-1:0] int_est_shot;
@@ -61,6 +72,8 @@ module mpc_estimator (
   output wire [DESC_W-1:0] est_rec_desc;
   output wire [STAGE_E_W-1:0] est_rec_pulse;
   output wire [STAGE_E_W-1:0] est_rec_bias;
+  output wire [STAGE_E_W-1:0] est_rec_kept;
+  output wire [REACH_W-1:0] est_rec_reach;
   output wire [SEQ_W-1:0] est_rec_seq;
   output wire [TAG_W-1:0] est_rec_tag;
   output wire [SHOT_W-1:0] est_rec_shot;
@@ -79,6 +92,7 @@ module mpc_estimator (
   localparam BIAS_TAP = 3;
   localparam META_W = DESC_W + SEQ_W + TAG_W + SHOT_W + 1;
   localparam SIZE_W = LEN_W + 3 * CNT_W;
+  localparam KEEP_W = LEN_W + 3 * CNT_W;
 
   integer index;
 
@@ -103,8 +117,9 @@ module mpc_estimator (
   assign est_idle = ~est_busy_q & ~int_est_valid;
 
   // close token fields
-  reg [META_W-1:0] est_meta_s[1:LAST_STAGE];
-  reg [SIZE_W-1:0] est_size_s[  1:BIAS_TAP];
+  reg [META_W-1:0] est_meta_s  [1:LAST_STAGE];
+  reg [SIZE_W-1:0] est_size_s  [  1:BIAS_TAP];
+  reg [KEEP_W-1:0] est_keep_s1;
 
   always @(posedge clk) begin
     est_meta_s[1] <= {int_est_desc, int_est_seq, int_est_tag, int_est_shot, int_est_discard};
@@ -115,6 +130,7 @@ module mpc_estimator (
     for (index = 2; index <= BIAS_TAP; index = index + 1) begin
       est_size_s[index] <= est_size_s[index-1];
     end
+    est_keep_s1 <= {int_est_prev_length, int_est_keep_xy, int_est_keep_flux, int_est_keep_ro};
   end
 
   // |a|^2 straight from the signed amplitude, which leaves a stage for the sum below
@@ -217,30 +233,52 @@ module mpc_estimator (
     end
   endgenerate
 
-  // bias estimate
+  // bias estimates
+  wire [CNT_W-1:0] est_count_xy_s1;
+  wire [CNT_W-1:0] est_count_flux_s1;
+  wire [CNT_W-1:0] est_count_ro_s1;
+  wire [LEN_W-1:0] est_prev_length_s1;
+  wire [CNT_W-1:0] est_keep_xy_s1;
+  wire [CNT_W-1:0] est_keep_flux_s1;
+  wire [CNT_W-1:0] est_keep_ro_s1;
   wire [LEN_W-1:0] est_length_s3;
   wire [CNT_W-1:0] est_count_xy_s3;
   wire [CNT_W-1:0] est_count_flux_s3;
   wire [CNT_W-1:0] est_count_ro_s3;
   wire [STAGE_E_W-1:0] est_bias_s10;
+  wire [STAGE_E_W-1:0] est_kept_s10;
+  wire [REACH_W-1:0] est_reach_s10;
 
+  assign {est_count_xy_s1, est_count_flux_s1, est_count_ro_s1} = est_size_s[1][3*CNT_W-1:0];
+  assign {est_prev_length_s1, est_keep_xy_s1, est_keep_flux_s1, est_keep_ro_s1} = est_keep_s1;
   assign {est_length_s3, est_count_xy_s3, est_count_flux_s3, est_count_ro_s3} = est_size_s[BIAS_TAP];
 
   mpc_estimator_bias u_bias (
-      .clk              (clk),
-      .est_length_s3    (est_length_s3),
-      .est_count_xy_s3  (est_count_xy_s3),
-      .est_count_flux_s3(est_count_flux_s3),
-      .est_count_ro_s3  (est_count_ro_s3),
-      .reg_bias         (reg_bias),
-      .reg_lead         (reg_lead),
-      .est_bias_s10     (est_bias_s10)
+      .clk               (clk),
+      .est_count_xy_s1   (est_count_xy_s1),
+      .est_count_flux_s1 (est_count_flux_s1),
+      .est_count_ro_s1   (est_count_ro_s1),
+      .est_keep_xy_s1    (est_keep_xy_s1),
+      .est_keep_flux_s1  (est_keep_flux_s1),
+      .est_keep_ro_s1    (est_keep_ro_s1),
+      .est_prev_length_s1(est_prev_length_s1),
+      .est_length_s3     (est_length_s3),
+      .est_count_xy_s3   (est_count_xy_s3),
+      .est_count_flux_s3 (est_count_flux_s3),
+      .est_count_ro_s3   (est_count_ro_s3),
+      .reg_bias          (reg_bias),
+      .reg_lead          (reg_lead),
+      .est_bias_s10      (est_bias_s10),
+      .est_kept_s10      (est_kept_s10),
+      .est_reach_s10     (est_reach_s10)
   );
 
   // layer record
   reg est_rec_valid_q;
   reg [STAGE_E_W-1:0] est_rec_pulse_q;
   reg [STAGE_E_W-1:0] est_rec_bias_q;
+  reg [STAGE_E_W-1:0] est_rec_kept_q;
+  reg [REACH_W-1:0] est_rec_reach_q;
   reg [META_W-1:0] est_rec_meta_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -248,12 +286,16 @@ module mpc_estimator (
       est_rec_valid_q <= 1'b0;
       est_rec_pulse_q <= {STAGE_E_W{1'b0}};
       est_rec_bias_q  <= {STAGE_E_W{1'b0}};
+      est_rec_kept_q  <= {STAGE_E_W{1'b0}};
+      est_rec_reach_q <= {REACH_W{1'b0}};
       est_rec_meta_q  <= {META_W{1'b0}};
     end else begin
       est_rec_valid_q <= est_close_s[LAST_STAGE];
       if (est_close_s[LAST_STAGE]) begin
         est_rec_pulse_q <= est_layer_energy;
         est_rec_bias_q  <= est_bias_s10;
+        est_rec_kept_q  <= est_kept_s10;
+        est_rec_reach_q <= est_reach_s10;
         est_rec_meta_q  <= est_meta_s[LAST_STAGE];
       end
     end
@@ -262,6 +304,8 @@ module mpc_estimator (
   assign est_rec_valid = est_rec_valid_q;
   assign est_rec_pulse = est_rec_pulse_q;
   assign est_rec_bias = est_rec_bias_q;
+  assign est_rec_kept = est_rec_kept_q;
+  assign est_rec_reach = est_rec_reach_q;
   assign {est_rec_desc, est_rec_seq, est_rec_tag, est_rec_shot, est_rec_discard} = est_rec_meta_q;
 
 endmodule

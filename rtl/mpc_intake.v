@@ -29,6 +29,10 @@ module mpc_intake (
     int_est_count_xy,
     int_est_count_flux,
     int_est_count_ro,
+    int_est_keep_xy,
+    int_est_keep_flux,
+    int_est_keep_ro,
+    int_est_prev_length,
     int_est_seq,
     int_est_tag,
     int_est_shot,
@@ -81,6 +85,10 @@ module mpc_intake (
   output wire [CNT_W-1:0] int_est_count_xy;
   output wire [CNT_W-1:0] int_est_count_flux;
   output wire [CNT_W-1:0] int_est_count_ro;
+  output wire [CNT_W-1:0] int_est_keep_xy;
+  output wire [CNT_W-1:0] int_est_keep_flux;
+  output wire [CNT_W-1:0] int_est_keep_ro;
+  output wire [LEN_W-1:0] int_est_prev_length;
   output wire [SEQ_W-1:0] int_est_seq;
   output wire [TAG_W-1:0] int_est_tag;
   output wire [SHOT_W-1:0] int_est_shot;
@@ -136,6 +144,7 @@ module mpc_intake (
   reg int_hist_used_s2;
   reg int_overlap_hist_s2;
   reg int_overlap_last_s2;
+  reg int_prev_used_s2;
 
   // shot and layer state
   reg [1:0] int_state;
@@ -158,6 +167,11 @@ module mpc_intake (
   reg [CNT_W-1:0] int_count_xy;
   reg [CNT_W-1:0] int_count_flux;
   reg [CNT_W-1:0] int_count_ro;
+  reg [CNT_W-1:0] int_keep_xy;
+  reg [CNT_W-1:0] int_keep_flux;
+  reg [CNT_W-1:0] int_keep_ro;
+  reg [NUM_CH-1:0] int_prev_mask;
+  reg [LEN_W-1:0] int_prev_length;
   reg [NUM_CH*END_W-1:0] int_chan_end;
   reg int_wrote_last;
   reg int_opened_last;
@@ -173,6 +187,10 @@ module mpc_intake (
   reg [CNT_W-1:0] int_closing_xy_s3;
   reg [CNT_W-1:0] int_closing_flux_s3;
   reg [CNT_W-1:0] int_closing_ro_s3;
+  reg [CNT_W-1:0] int_closing_keep_xy_s3;
+  reg [CNT_W-1:0] int_closing_keep_flux_s3;
+  reg [CNT_W-1:0] int_closing_keep_ro_s3;
+  reg [LEN_W-1:0] int_closing_prev_length_s3;
   reg [SEQ_W-1:0] int_closing_seq_s3;
   reg [SHOT_W-1:0] int_closing_shot_s3;
   reg int_closing_discard_s3;
@@ -193,6 +211,10 @@ module mpc_intake (
   reg [CNT_W-1:0] int_token_xy_out;
   reg [CNT_W-1:0] int_token_flux_out;
   reg [CNT_W-1:0] int_token_ro_out;
+  reg [CNT_W-1:0] int_token_keep_xy_out;
+  reg [CNT_W-1:0] int_token_keep_flux_out;
+  reg [CNT_W-1:0] int_token_keep_ro_out;
+  reg [LEN_W-1:0] int_token_prev_length_out;
   reg [SEQ_W-1:0] int_token_seq_out;
   reg [TAG_W-1:0] int_token_tag_out;
   reg [SHOT_W-1:0] int_token_shot_out;
@@ -325,6 +347,7 @@ module mpc_intake (
       int_bad_shot_s2 <= int_shot_rsv_s1 | int_last_s1;
       int_same_channel_s2 <= int_same_channel_s1;
       int_hist_used_s2 <= int_used[int_channel_s1];
+      int_prev_used_s2 <= int_prev_mask[int_channel_s1];
       int_overlap_hist_s2 <= int_overlap_hist_s1;
       int_overlap_last_s2 <= int_overlap_last_s1;
     end
@@ -471,6 +494,17 @@ module mpc_intake (
   wire [CNT_W-1:0] int_count_ro_next = int_do_open ? {CNT_W{1'b0}} :
       int_count_ro + {{(CNT_W - 1) {1'b0}}, int_new_channel_s2 & int_class_ro_s2};
 
+  // channels shared with the previous layer
+  // the previous mask is read in stage 1. No pulse is written in the cycle after a close, so a
+  // layer's first pulse always reads the mask after the close before it has replaced it.
+  wire int_kept_channel_s2 = int_new_channel_s2 & int_prev_used_s2;
+  wire [CNT_W-1:0] int_keep_xy_next = int_do_open ? {CNT_W{1'b0}} :
+      int_keep_xy + {{(CNT_W - 1) {1'b0}}, int_kept_channel_s2 & int_class_xy_s2};
+  wire [CNT_W-1:0] int_keep_flux_next = int_do_open ? {CNT_W{1'b0}} :
+      int_keep_flux + {{(CNT_W - 1) {1'b0}}, int_kept_channel_s2 & int_class_flux_s2};
+  wire [CNT_W-1:0] int_keep_ro_next = int_do_open ? {CNT_W{1'b0}} :
+      int_keep_ro + {{(CNT_W - 1) {1'b0}}, int_kept_channel_s2 & int_class_ro_s2};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       int_state <= ST_IDLE;
@@ -493,6 +527,11 @@ module mpc_intake (
       int_count_xy <= {CNT_W{1'b0}};
       int_count_flux <= {CNT_W{1'b0}};
       int_count_ro <= {CNT_W{1'b0}};
+      int_keep_xy <= {CNT_W{1'b0}};
+      int_keep_flux <= {CNT_W{1'b0}};
+      int_keep_ro <= {CNT_W{1'b0}};
+      int_prev_mask <= {NUM_CH{1'b0}};
+      int_prev_length <= {LEN_W{1'b0}};
       int_wrote_last <= 1'b0;
       int_opened_last <= 1'b0;
     end else begin
@@ -525,7 +564,14 @@ module mpc_intake (
       int_count_xy <= int_count_xy_next;
       int_count_flux <= int_count_flux_next;
       int_count_ro <= int_count_ro_next;
-      int_wrote_last <= int_do_write;
+      int_keep_xy <= int_keep_xy_next;
+      int_keep_flux <= int_keep_flux_next;
+      int_keep_ro <= int_keep_ro_next;
+      if (int_do_close) begin
+        int_prev_mask   <= int_used_next;
+        int_prev_length <= int_layer_length_next;
+      end
+      int_wrote_last  <= int_do_write;
       int_opened_last <= int_do_open;
     end
   end
@@ -563,6 +609,10 @@ module mpc_intake (
       int_closing_xy_s3 <= int_count_xy_next;
       int_closing_flux_s3 <= int_count_flux_next;
       int_closing_ro_s3 <= int_count_ro_next;
+      int_closing_keep_xy_s3 <= int_keep_xy_next;
+      int_closing_keep_flux_s3 <= int_keep_flux_next;
+      int_closing_keep_ro_s3 <= int_keep_ro_next;
+      int_closing_prev_length_s3 <= int_prev_length;
       int_closing_seq_s3 <= int_seq_next;
       int_closing_shot_s3 <= int_shot;
       int_closing_discard_s3 <= int_close_dropped;
@@ -602,6 +652,10 @@ module mpc_intake (
       int_token_xy_out <= int_closing_xy_s3;
       int_token_flux_out <= int_closing_flux_s3;
       int_token_ro_out <= int_closing_ro_s3;
+      int_token_keep_xy_out <= int_closing_keep_xy_s3;
+      int_token_keep_flux_out <= int_closing_keep_flux_s3;
+      int_token_keep_ro_out <= int_closing_keep_ro_s3;
+      int_token_prev_length_out <= int_closing_prev_length_s3;
       int_token_seq_out <= int_closing_seq_s3;
       int_token_tag_out <= int_closing_tag_s3;
       int_token_shot_out <= int_closing_shot_s3;
@@ -654,6 +708,10 @@ module mpc_intake (
   assign int_est_count_xy = int_token_xy_out;
   assign int_est_count_flux = int_token_flux_out;
   assign int_est_count_ro = int_token_ro_out;
+  assign int_est_keep_xy = int_token_keep_xy_out;
+  assign int_est_keep_flux = int_token_keep_flux_out;
+  assign int_est_keep_ro = int_token_keep_ro_out;
+  assign int_est_prev_length = int_token_prev_length_out;
   assign int_est_seq = int_token_seq_out;
   assign int_est_tag = int_token_tag_out;
   assign int_est_shot = int_token_shot_out;

@@ -12,7 +12,7 @@ module mpc_owed #(
     thm_bias_valid,
     thm_bias_dep,
     adm_rec_pulse,
-    adm_rec_bias,
+    adm_add_bias,
     adm_admit_load,
     adm_dec_desc,
     adm_discard_now,
@@ -20,6 +20,7 @@ module mpc_owed #(
     own_add_apply,
     own_add_desc,
     own_release_busy,
+    own_add_bias,
     own_dep_valid,
     own_dep_pulse,
     own_owed_pulse,
@@ -58,7 +59,7 @@ module mpc_owed #(
   input wire thm_bias_valid;
   input wire [STAGE_W-1:0] thm_bias_dep;
   input wire [TABLE_W-1:0] adm_rec_pulse;
-  input wire [TABLE_W-1:0] adm_rec_bias;
+  input wire [STAGE_W-1:0] adm_add_bias;
   input wire adm_admit_load;
   input wire [DESC_W-1:0] adm_dec_desc;
   input wire [NUM_DESC-1:0] adm_discard_now;
@@ -66,6 +67,7 @@ module mpc_owed #(
   output wire own_add_apply;
   output wire [DESC_W-1:0] own_add_desc;
   output wire own_release_busy;
+  output wire [STAGE_W-1:0] own_add_bias;
   output wire own_dep_valid;
   output wire [STAGE_W-1:0] own_dep_pulse;
   output wire [STAGE_PULSE_W-1:0] own_owed_pulse;
@@ -311,7 +313,7 @@ module mpc_owed #(
   always @(posedge clk) begin
     own_add_desc_q  <= adm_dec_desc;
     own_add_pulse_q <= adm_rec_pulse[adm_dec_desc*STAGE_W+:STAGE_W] & {STAGE_W{adm_admit_load}};
-    own_add_bias_q  <= adm_rec_bias[adm_dec_desc*STAGE_W+:STAGE_W];
+    own_add_bias_q  <= adm_add_bias;
     if (pb_end_valid) begin
       own_dep_desc_q <= pb_end_desc;
     end
@@ -363,6 +365,7 @@ module mpc_owed #(
   // the last release taken is applied at the end of the next cycle, in time for the sample of an
   // evaluation started in that cycle
   assign own_release_busy = own_release_load;
+  assign own_add_bias = own_add_bias_q;
   assign own_dep_valid = own_dep_valid_q;
   assign own_dep_pulse = own_dep_pulse_q;
   assign own_owed_pulse = own_pulse_q;

@@ -85,6 +85,7 @@ module mpc_top #(
   localparam STAGE_E_W = NUM_STAGES * E_W;
   localparam COEF_TABLE_W = NUM_STAGES * NUM_CH * COEF_W;
   localparam BIAS_TABLE_W = NUM_STAGES * NUM_CLASS * BIAS_W;
+  localparam REACH_W = LEAD_W + 1;
 
   wire rst_sync_n;
 
@@ -131,6 +132,10 @@ module mpc_top #(
   wire [CNT_W-1:0] int_est_count_xy;
   wire [CNT_W-1:0] int_est_count_flux;
   wire [CNT_W-1:0] int_est_count_ro;
+  wire [CNT_W-1:0] int_est_keep_xy;
+  wire [CNT_W-1:0] int_est_keep_flux;
+  wire [CNT_W-1:0] int_est_keep_ro;
+  wire [LEN_W-1:0] int_est_prev_length;
   wire [SEQ_W-1:0] int_est_seq;
   wire [TAG_W-1:0] int_est_tag;
   wire [SHOT_W-1:0] int_est_shot;
@@ -176,6 +181,8 @@ module mpc_top #(
   wire [DESC_W-1:0] est_rec_desc;
   wire [STAGE_E_W-1:0] est_rec_pulse;
   wire [STAGE_E_W-1:0] est_rec_bias;
+  wire [STAGE_E_W-1:0] est_rec_kept;
+  wire [REACH_W-1:0] est_rec_reach;
   wire [SEQ_W-1:0] est_rec_seq;
   wire [TAG_W-1:0] est_rec_tag;
   wire [SHOT_W-1:0] est_rec_shot;
@@ -200,6 +207,9 @@ module mpc_top #(
   wire [SEQ_W-1:0] adm_abort_seq;
   wire adm_dep_valid;
   wire [STAGE_E_W-1:0] adm_dep_pulse;
+  wire adm_charge_valid;
+  wire [DESC_W-1:0] adm_charge_desc;
+  wire [STAGE_E_W-1:0] adm_charge_bias;
   wire adm_admit_evt;
   wire adm_defer_evt;
   wire adm_abort_evt;
@@ -308,54 +318,58 @@ module mpc_top #(
   );
 
   mpc_intake u_intake (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .s_axis_tvalid     (s_axis_tvalid),
-      .s_axis_tready     (s_axis_tready),
-      .s_axis_tdata      (s_axis_tdata),
-      .s_axis_tlast      (s_axis_tlast),
-      .reg_enable        (reg_enable),
-      .reg_est_commit_req(reg_est_commit_req),
-      .reg_flush         (reg_flush),
-      .int_commit_go     (int_commit_go),
-      .est_idle          (est_idle),
-      .pb_que_rd_ptr     (pb_que_rd_ptr),
-      .pb_free_valid     (pb_free_valid),
-      .adm_abort_valid   (adm_abort_valid),
-      .adm_abort_seq     (adm_abort_seq),
-      .int_que_wr_en     (int_que_wr_en),
-      .int_que_wr_idx    (int_que_wr_idx),
-      .int_que_wr_data   (int_que_wr_data),
-      .int_open_valid    (int_open_valid),
-      .int_open_desc     (int_open_desc),
-      .int_est_valid     (int_est_valid),
-      .int_est_close     (int_est_close),
-      .int_est_desc      (int_est_desc),
-      .int_est_channel   (int_est_channel),
-      .int_est_amp       (int_est_amp),
-      .int_est_dur       (int_est_dur),
-      .int_est_length    (int_est_length),
-      .int_est_count_xy  (int_est_count_xy),
-      .int_est_count_flux(int_est_count_flux),
-      .int_est_count_ro  (int_est_count_ro),
-      .int_est_seq       (int_est_seq),
-      .int_est_tag       (int_est_tag),
-      .int_est_shot      (int_est_shot),
-      .int_est_discard   (int_est_discard),
-      .int_close_valid   (int_close_valid),
-      .int_close_desc    (int_close_desc),
-      .int_close_base    (int_close_base),
-      .int_close_count   (int_close_count),
-      .int_close_length  (int_close_length),
-      .int_close_discard (int_close_discard),
-      .int_close_mask    (int_close_mask),
-      .int_format_evt    (int_format_evt),
-      .int_log_valid     (int_log_valid),
-      .int_log_shot      (int_log_shot),
-      .int_log_tag       (int_log_tag),
-      .int_dropping      (int_dropping),
-      .int_in_layer      (int_in_layer),
-      .int_cur_seq       (int_cur_seq)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .s_axis_tvalid      (s_axis_tvalid),
+      .s_axis_tready      (s_axis_tready),
+      .s_axis_tdata       (s_axis_tdata),
+      .s_axis_tlast       (s_axis_tlast),
+      .reg_enable         (reg_enable),
+      .reg_est_commit_req (reg_est_commit_req),
+      .reg_flush          (reg_flush),
+      .int_commit_go      (int_commit_go),
+      .est_idle           (est_idle),
+      .pb_que_rd_ptr      (pb_que_rd_ptr),
+      .pb_free_valid      (pb_free_valid),
+      .adm_abort_valid    (adm_abort_valid),
+      .adm_abort_seq      (adm_abort_seq),
+      .int_que_wr_en      (int_que_wr_en),
+      .int_que_wr_idx     (int_que_wr_idx),
+      .int_que_wr_data    (int_que_wr_data),
+      .int_open_valid     (int_open_valid),
+      .int_open_desc      (int_open_desc),
+      .int_est_valid      (int_est_valid),
+      .int_est_close      (int_est_close),
+      .int_est_desc       (int_est_desc),
+      .int_est_channel    (int_est_channel),
+      .int_est_amp        (int_est_amp),
+      .int_est_dur        (int_est_dur),
+      .int_est_length     (int_est_length),
+      .int_est_count_xy   (int_est_count_xy),
+      .int_est_count_flux (int_est_count_flux),
+      .int_est_count_ro   (int_est_count_ro),
+      .int_est_keep_xy    (int_est_keep_xy),
+      .int_est_keep_flux  (int_est_keep_flux),
+      .int_est_keep_ro    (int_est_keep_ro),
+      .int_est_prev_length(int_est_prev_length),
+      .int_est_seq        (int_est_seq),
+      .int_est_tag        (int_est_tag),
+      .int_est_shot       (int_est_shot),
+      .int_est_discard    (int_est_discard),
+      .int_close_valid    (int_close_valid),
+      .int_close_desc     (int_close_desc),
+      .int_close_base     (int_close_base),
+      .int_close_count    (int_close_count),
+      .int_close_length   (int_close_length),
+      .int_close_discard  (int_close_discard),
+      .int_close_mask     (int_close_mask),
+      .int_format_evt     (int_format_evt),
+      .int_log_valid      (int_log_valid),
+      .int_log_shot       (int_log_shot),
+      .int_log_tag        (int_log_tag),
+      .int_dropping       (int_dropping),
+      .int_in_layer       (int_in_layer),
+      .int_cur_seq        (int_cur_seq)
   );
 
   mpc_layer_queue u_layer_queue (
@@ -410,36 +424,42 @@ module mpc_top #(
   );
 
   mpc_estimator u_estimator (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .int_est_valid     (int_est_valid),
-      .int_est_close     (int_est_close),
-      .int_est_desc      (int_est_desc),
-      .int_est_channel   (int_est_channel),
-      .int_est_amp       (int_est_amp),
-      .int_est_dur       (int_est_dur),
-      .int_est_length    (int_est_length),
-      .int_est_count_xy  (int_est_count_xy),
-      .int_est_count_flux(int_est_count_flux),
-      .int_est_count_ro  (int_est_count_ro),
-      .int_est_seq       (int_est_seq),
-      .int_est_tag       (int_est_tag),
-      .int_est_shot      (int_est_shot),
-      .int_est_discard   (int_est_discard),
-      .reg_coef          (reg_coef),
-      .reg_shift         (reg_shift),
-      .reg_bias          (reg_bias),
-      .reg_lead          (reg_lead),
-      .est_rec_valid     (est_rec_valid),
-      .est_rec_desc      (est_rec_desc),
-      .est_rec_pulse     (est_rec_pulse),
-      .est_rec_bias      (est_rec_bias),
-      .est_rec_seq       (est_rec_seq),
-      .est_rec_tag       (est_rec_tag),
-      .est_rec_shot      (est_rec_shot),
-      .est_rec_discard   (est_rec_discard),
-      .est_idle          (est_idle),
-      .est_lifetime      (est_lifetime)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .int_est_valid      (int_est_valid),
+      .int_est_close      (int_est_close),
+      .int_est_desc       (int_est_desc),
+      .int_est_channel    (int_est_channel),
+      .int_est_amp        (int_est_amp),
+      .int_est_dur        (int_est_dur),
+      .int_est_length     (int_est_length),
+      .int_est_count_xy   (int_est_count_xy),
+      .int_est_count_flux (int_est_count_flux),
+      .int_est_count_ro   (int_est_count_ro),
+      .int_est_keep_xy    (int_est_keep_xy),
+      .int_est_keep_flux  (int_est_keep_flux),
+      .int_est_keep_ro    (int_est_keep_ro),
+      .int_est_prev_length(int_est_prev_length),
+      .int_est_seq        (int_est_seq),
+      .int_est_tag        (int_est_tag),
+      .int_est_shot       (int_est_shot),
+      .int_est_discard    (int_est_discard),
+      .reg_coef           (reg_coef),
+      .reg_shift          (reg_shift),
+      .reg_bias           (reg_bias),
+      .reg_lead           (reg_lead),
+      .est_rec_valid      (est_rec_valid),
+      .est_rec_desc       (est_rec_desc),
+      .est_rec_pulse      (est_rec_pulse),
+      .est_rec_bias       (est_rec_bias),
+      .est_rec_kept       (est_rec_kept),
+      .est_rec_reach      (est_rec_reach),
+      .est_rec_seq        (est_rec_seq),
+      .est_rec_tag        (est_rec_tag),
+      .est_rec_shot       (est_rec_shot),
+      .est_rec_discard    (est_rec_discard),
+      .est_idle           (est_idle),
+      .est_lifetime       (est_lifetime)
   );
 
   mpc_thermal #(
@@ -477,6 +497,8 @@ module mpc_top #(
       .est_rec_desc      (est_rec_desc),
       .est_rec_pulse     (est_rec_pulse),
       .est_rec_bias      (est_rec_bias),
+      .est_rec_kept      (est_rec_kept),
+      .est_rec_reach     (est_rec_reach),
       .est_rec_seq       (est_rec_seq),
       .est_rec_tag       (est_rec_tag),
       .est_rec_shot      (est_rec_shot),
@@ -488,6 +510,9 @@ module mpc_top #(
       .pb_end_desc       (pb_end_desc),
       .pb_free_valid     (pb_free_valid),
       .pb_free_desc      (pb_free_desc),
+      .pb_running        (pb_running),
+      .pb_run_desc       (pb_run_desc),
+      .pb_remain         (pb_remain),
       .thm_model         (thm_model),
       .thm_pend          (thm_pend),
       .thm_publish       (thm_publish),
@@ -505,6 +530,9 @@ module mpc_top #(
       .adm_abort_seq     (adm_abort_seq),
       .adm_dep_valid     (adm_dep_valid),
       .adm_dep_pulse     (adm_dep_pulse),
+      .adm_charge_valid  (adm_charge_valid),
+      .adm_charge_desc   (adm_charge_desc),
+      .adm_charge_bias   (adm_charge_bias),
       .adm_admit_evt     (adm_admit_evt),
       .adm_defer_evt     (adm_defer_evt),
       .adm_abort_evt     (adm_abort_evt),

@@ -121,6 +121,8 @@ module mpc_gate_top (
   wire [DESC_W-1:0] est_rec_desc = u_rtl.est_rec_desc;
   wire [STAGE_E_W-1:0] est_rec_pulse = u_rtl.est_rec_pulse;
   wire [STAGE_E_W-1:0] est_rec_bias = u_rtl.est_rec_bias;
+  wire [STAGE_E_W-1:0] est_rec_kept = u_rtl.est_rec_kept;
+  wire [LEAD_W:0] est_rec_reach = u_rtl.est_rec_reach;
   wire [TAG_W-1:0] est_rec_tag = u_rtl.est_rec_tag;
   wire thm_publish = u_rtl.thm_publish;
   wire [STAGE_E_W-1:0] thm_model = u_rtl.thm_model;
@@ -132,6 +134,9 @@ module mpc_gate_top (
   wire [STAGE_E_W-1:0] thm_bias_dep = u_rtl.thm_bias_dep;
   wire adm_dep_valid = u_rtl.adm_dep_valid;
   wire [STAGE_E_W-1:0] adm_dep_pulse = u_rtl.adm_dep_pulse;
+  wire adm_charge_valid = u_rtl.adm_charge_valid;
+  wire [DESC_W-1:0] adm_charge_desc = u_rtl.adm_charge_desc;
+  wire [STAGE_E_W-1:0] adm_charge_bias = u_rtl.adm_charge_bias;
   wire [NUM_DESC-1:0] adm_admit = u_rtl.adm_admit;
   wire [NUM_DESC-1:0] adm_discard = u_rtl.adm_discard;
   wire pb_start_valid = u_rtl.pb_start_valid;

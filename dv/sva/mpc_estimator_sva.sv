@@ -12,6 +12,7 @@ module mpc_estimator_sva (
     est_layer_energy,
     est_rec_valid,
     est_rec_bias,
+    est_rec_kept,
     est_idle,
     est_lifetime
 );
@@ -46,6 +47,7 @@ module mpc_estimator_sva (
   input logic [STAGE_E_W-1:0] est_layer_energy;
   input logic est_rec_valid;
   input logic [STAGE_E_W-1:0] est_rec_bias;
+  input logic [STAGE_E_W-1:0] est_rec_kept;
   input logic est_idle;
   input logic [STAGE_E_W-1:0] est_lifetime;
 
@@ -162,6 +164,14 @@ module mpc_estimator_sva (
       failures++;
       $error("ap_bias_range");
     end
+
+    ap_kept_within_full :
+    assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+        est_rec_valid |-> est_rec_kept[stage*E_W+:E_W] <= est_rec_bias[stage*E_W+:E_W])
+    else begin
+      failures++;
+      $error("ap_kept_within_full");
+    end
   end
 
 endmodule
@@ -180,6 +190,7 @@ bind mpc_estimator mpc_estimator_sva u_sva (
     .est_layer_energy(est_layer_energy),
     .est_rec_valid   (est_rec_valid),
     .est_rec_bias    (est_rec_bias),
+    .est_rec_kept    (est_rec_kept),
     .est_idle        (est_idle),
     .est_lifetime    (est_lifetime)
 );

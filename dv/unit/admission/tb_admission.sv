@@ -12,6 +12,10 @@ module tb_admission;
   localparam int RELEASE_MAX = 10;
   localparam int RELEASE_HOLD_MAX = 8;
   localparam int START_TO_ADMIT = 6;
+  localparam int CHOICE_TO_CHARGE = 5;
+  localparam int CHOICE_TO_ADMIT_MAX = 8;
+  localparam int REACH_W = LEAD_W + 1;
+  localparam int REACH_NONE = (1 << REACH_W) - 1;
   localparam int COUNT_W = E_W + 5;
   localparam longint unsigned EMAX = 64'hFFFF_FFFF_FFFF;
 
@@ -36,6 +40,8 @@ module tb_admission;
   logic [DESC_W-1:0] est_rec_desc;
   logic [STAGE_E_W-1:0] est_rec_pulse;
   logic [STAGE_E_W-1:0] est_rec_bias;
+  logic [STAGE_E_W-1:0] est_rec_kept;
+  logic [REACH_W-1:0] est_rec_reach;
   logic [SEQ_W-1:0] est_rec_seq;
   logic [TAG_W-1:0] est_rec_tag;
   logic [SHOT_W-1:0] est_rec_shot;
@@ -47,6 +53,9 @@ module tb_admission;
   logic [DESC_W-1:0] pb_end_desc;
   logic pb_free_valid;
   logic [DESC_W-1:0] pb_free_desc;
+  logic pb_running;
+  logic [DESC_W-1:0] pb_run_desc;
+  logic [LEN_W-1:0] pb_remain;
   logic [STAGE_E_W-1:0] thm_model;
   logic [STAGE_E_W-1:0] thm_pend;
   logic thm_publish;
@@ -64,6 +73,9 @@ module tb_admission;
   logic [SEQ_W-1:0] adm_abort_seq;
   logic adm_dep_valid;
   logic [STAGE_E_W-1:0] adm_dep_pulse;
+  logic adm_charge_valid;
+  logic [DESC_W-1:0] adm_charge_desc;
+  logic [STAGE_E_W-1:0] adm_charge_bias;
   logic adm_admit_evt;
   logic adm_defer_evt;
   logic adm_abort_evt;
@@ -87,6 +99,8 @@ module tb_admission;
       .est_rec_desc      (est_rec_desc),
       .est_rec_pulse     (est_rec_pulse),
       .est_rec_bias      (est_rec_bias),
+      .est_rec_kept      (est_rec_kept),
+      .est_rec_reach     (est_rec_reach),
       .est_rec_seq       (est_rec_seq),
       .est_rec_tag       (est_rec_tag),
       .est_rec_shot      (est_rec_shot),
@@ -98,6 +112,9 @@ module tb_admission;
       .pb_end_desc       (pb_end_desc),
       .pb_free_valid     (pb_free_valid),
       .pb_free_desc      (pb_free_desc),
+      .pb_running        (pb_running),
+      .pb_run_desc       (pb_run_desc),
+      .pb_remain         (pb_remain),
       .thm_model         (thm_model),
       .thm_pend          (thm_pend),
       .thm_publish       (thm_publish),
@@ -115,6 +132,9 @@ module tb_admission;
       .adm_abort_seq     (adm_abort_seq),
       .adm_dep_valid     (adm_dep_valid),
       .adm_dep_pulse     (adm_dep_pulse),
+      .adm_charge_valid  (adm_charge_valid),
+      .adm_charge_desc   (adm_charge_desc),
+      .adm_charge_bias   (adm_charge_bias),
       .adm_admit_evt     (adm_admit_evt),
       .adm_defer_evt     (adm_defer_evt),
       .adm_abort_evt     (adm_abort_evt),
@@ -143,6 +163,11 @@ module tb_admission;
   // fields written by the stimulus, indexed by layer number modulo LAYERS
   longint unsigned lay_e[LAYERS][NUM_STAGES];
   longint unsigned lay_g[LAYERS][NUM_STAGES];
+  longint unsigned lay_gk[LAYERS][NUM_STAGES];
+  int lay_reach[LAYERS];
+  bit lay_reach_rel[LAYERS];
+  int lay_reach_sent[LAYERS];
+  int lay_charge[LAYERS];
   int lay_len[LAYERS];
   int lay_shot_num[LAYERS];
   int lay_tag[LAYERS];
@@ -167,6 +192,9 @@ module tb_admission;
   // pending layers for the generator
   longint unsigned gen_e[$];
   longint unsigned gen_g[$];
+  longint unsigned gen_gk[$];
+  int gen_reach[$];
+  bit gen_reach_rel[$];
   int gen_len[$];
   bit gen_new_shot[$];
   bit gen_flag[$];
@@ -179,10 +207,12 @@ module tb_admission;
   int rec_latency_min = 3;
   int rec_latency_max = 9;
   int start_delay_max = 2;
+  int free_delay_min = 0;
   int free_delay_max = 2;
   int early_retire_pct = 50;
   int same_cycle_start_pct = 30;
   bit hold_starts = 1'b0;
+  bit kept_random = 1'b0;
 
   function automatic int idx(input int n);
     return n % LAYERS;
@@ -195,17 +225,43 @@ module tb_admission;
     return v % (limit + 1);
   endfunction
 
-  task automatic push_layer(input longint unsigned e[NUM_STAGES],
-                            input longint unsigned g[NUM_STAGES], input int len, input bit new_shot,
-                            input bit flag, input int gap);
+  // reach_rel makes the reach relative to the cycles left of the layer ahead when the record is
+  // sent, so reach 0 lands exactly on them at an evaluation that starts in the next cycle
+  task automatic push_kept(input longint unsigned e[NUM_STAGES],
+                           input longint unsigned g[NUM_STAGES],
+                           input longint unsigned gk[NUM_STAGES], input int reach,
+                           input bit reach_rel, input int len, input bit new_shot, input bit flag,
+                           input int gap);
     for (int s = 0; s < NUM_STAGES; s++) begin
       gen_e.push_back(e[s]);
       gen_g.push_back(g[s]);
+      gen_gk.push_back(gk[s]);
     end
+    gen_reach.push_back(reach);
+    gen_reach_rel.push_back(reach_rel);
     gen_len.push_back(len);
     gen_new_shot.push_back(new_shot);
     gen_flag.push_back(flag);
     gen_gap.push_back(gap);
+  endtask
+
+  // GK equals G and the reach is out of range unless the random kept estimates are on
+  task automatic push_layer(input longint unsigned e[NUM_STAGES],
+                            input longint unsigned g[NUM_STAGES], input int len, input bit new_shot,
+                            input bit flag, input int gap);
+    longint unsigned gk[NUM_STAGES];
+    int reach;
+    reach = REACH_NONE;
+    for (int s = 0; s < NUM_STAGES; s++) gk[s] = g[s];
+    if (kept_random) begin
+      for (int s = 0; s < NUM_STAGES; s++) gk[s] = ($urandom_range(0, 3) == 0) ? g[s] : rnd_energy(g[s]);
+      case ($urandom_range(0, 7))
+        0: reach = REACH_NONE;
+        1: reach = 0;
+        default: reach = $urandom_range(1, 50);
+      endcase
+    end
+    push_kept(e, g, gk, reach, 1'b0, len, new_shot, flag, gap);
   endtask
 
   task automatic push_flat(input longint unsigned e, input longint unsigned g, input int len,
@@ -225,7 +281,10 @@ module tb_admission;
       for (int s = 0; s < NUM_STAGES; s++) begin
         void'(gen_e.pop_front());
         void'(gen_g.pop_front());
+        void'(gen_gk.pop_front());
       end
+      void'(gen_reach.pop_front());
+      void'(gen_reach_rel.pop_front());
       void'(gen_len.pop_front());
       void'(gen_new_shot.pop_front());
       void'(gen_flag.pop_front());
@@ -278,6 +337,7 @@ module tb_admission;
   always @(negedge clk) begin
     int n;
     bit started;
+    int run_seen;
     n = cyc + 1;
     est_rec_valid <= 1'b0;
     pb_start_valid <= 1'b0;
@@ -372,6 +432,7 @@ module tb_admission;
       if (trip_hold > 0) trip_hold--;
 
       // playback: end of the running layer
+      run_seen = run_id;
       if (run_id >= 0 && lay_end[idx(run_id)] == n) begin
         pb_end_valid <= 1'b1;
         pb_end_desc  <= run_id[DESC_W-1:0];
@@ -403,6 +464,7 @@ module tb_admission;
             lay_pb[h] = PB_RUNNING;
             lay_end[h] = n + lay_len[h] - 1;
             started = 1'b1;
+            run_seen = pb_ptr;
             if (lay_len[h] == 1) begin
               pb_end_valid <= 1'b1;
               pb_end_desc  <= d[DESC_W-1:0];
@@ -422,6 +484,11 @@ module tb_admission;
         trip_hold = $urandom_range(3, 30);
         if (run_id >= 0 && lay_end[idx(run_id)] > n + 1) lay_end[idx(run_id)] = n + 1;
       end
+
+      // running layer and the cycles it has left after this one
+      pb_running <= run_seen >= 0;
+      pb_run_desc <= (run_seen >= 0) ? run_seen[DESC_W-1:0] : '0;
+      pb_remain <= (run_seen >= 0) ? LEN_W'(lay_end[idx(run_seen)] - n) : '0;
       if (flush_req) begin
         flush_req = 1'b0;
         reg_flush <= 1'b1;
@@ -455,9 +522,13 @@ module tb_admission;
           shot_dropped = 1'b0;
         end
         for (int s = 0; s < NUM_STAGES; s++) begin
-          lay_e[h][s] = gen_e.pop_front();
-          lay_g[h][s] = gen_g.pop_front();
+          lay_e[h][s]  = gen_e.pop_front();
+          lay_g[h][s]  = gen_g.pop_front();
+          lay_gk[h][s] = gen_gk.pop_front();
         end
+        lay_reach[h] = gen_reach.pop_front();
+        lay_reach_rel[h] = gen_reach_rel.pop_front();
+        lay_charge[h] = -1;
         lay_len[h] = gen_len.pop_front();
         void'(gen_new_shot.pop_front());
         lay_flag[h] = gen_flag.pop_front();
@@ -472,7 +543,7 @@ module tb_admission;
         lay_pb[h] = PB_WAITING;
         lay_start_at[h] = -1;
         lay_end[h] = -1;
-        lay_free_delay[h] = $urandom_range(0, free_delay_max);
+        lay_free_delay[h] = $urandom_range(free_delay_min, free_delay_max);
         lay_result[h] = ST_NONE;
         lay_defers[h] = 0;
         lay_arrived[h] = 1'b0;
@@ -483,13 +554,21 @@ module tb_admission;
       // estimator records in order
       if (rec_ptr < alloc_tail && lay_ready[idx(rec_ptr)] <= n) begin
         int h;
+        int reach;
         h = idx(rec_ptr);
+        reach = lay_reach[h];
+        if (lay_reach_rel[h] && rec_ptr > 0 && lay_end[idx(rec_ptr - 1)] >= n)
+          reach += lay_end[idx(rec_ptr - 1)] - n;
+        if (reach > REACH_NONE) reach = REACH_NONE;
+        lay_reach_sent[h] = reach;
         est_rec_valid <= 1'b1;
         est_rec_desc  <= rec_ptr[DESC_W-1:0];
         for (int s = 0; s < NUM_STAGES; s++) begin
           est_rec_pulse[s*E_W+:E_W] <= lay_e[h][s][E_W-1:0];
           est_rec_bias[s*E_W+:E_W]  <= lay_g[h][s][E_W-1:0];
+          est_rec_kept[s*E_W+:E_W]  <= lay_gk[h][s][E_W-1:0];
         end
+        est_rec_reach <= REACH_W'(reach);
         est_rec_seq <= lay_shot_num[h][SEQ_W-1:0];
         est_rec_tag <= lay_tag[h][TAG_W-1:0];
         est_rec_shot <= lay_shot_id[h][SHOT_W-1:0];
@@ -506,6 +585,10 @@ module tb_admission;
   bit m_started[NUM_DESC];
   bit m_owing[NUM_DESC];
   longint unsigned m_g[NUM_DESC][NUM_STAGES];
+  longint unsigned m_gk[NUM_DESC][NUM_STAGES];
+  longint unsigned m_charged[NUM_DESC][NUM_STAGES];
+  int m_reach[NUM_DESC];
+  int m_eval_start[NUM_DESC];
   int m_defers[NUM_DESC];
   int m_arrive[NUM_DESC];
   int m_ready[NUM_DESC];
@@ -562,6 +645,9 @@ module tb_admission;
   int count_abort_pair = 0;
   int count_reuse = 0;
   int count_reuse_discarded = 0;
+  int count_charge_kept = 0;
+  int count_charge_full = 0;
+  int max_admit_latency = 0;
 
   // evaluation stage hit by the last trip: 1 start, 2 to 5 stages one to four, 6 admit applied
   int trip_stage = 0;
@@ -584,6 +670,7 @@ module tb_admission;
   longint unsigned h_o[HIST][NUM_STAGES];
   longint unsigned h_late[HIST][NUM_STAGES];
   bit h_pub[HIST];
+  bit [NUM_DESC-1:0] h_kept[HIST];
   int h_cool[HIST];
   int h_dmax[HIST];
 
@@ -636,11 +723,14 @@ module tb_admission;
   function automatic int outcome(input int desc, input int t, input bit late);
     int mask;
     int h;
+    bit kept;
     h = t % HIST;
+    kept = h_kept[(t-1)%HIST][desc];
     mask = 0;
     for (int s = 0; s < NUM_STAGES; s++) begin
       longint unsigned p;
-      p = h_m[h][s] + h_d[h][s] + h_o[h][s] + lay_e[idx(m_id[desc])][s] + m_g[desc][s];
+      p = h_m[h][s] + h_d[h][s] + h_o[h][s] + lay_e[idx(m_id[desc])][s] +
+          (kept ? m_gk[desc][s] : m_g[desc][s]);
       if (late) p += h_late[h][s];
       if (p > h_b[h][s]) mask |= 1 << s;
     end
@@ -671,6 +761,16 @@ module tb_admission;
     return set;
   endfunction
 
+  // GK is charged when the layer just ahead in the stream is admitted and either has not started
+  // or has at least the reach of cycles left, this one included
+  function automatic bit model_kept(input int desc);
+    int p;
+    p = (desc + NUM_DESC - 1) % NUM_DESC;
+    if (!exp_admit[p] || m_id[p] != m_id[desc] - 1) return 1'b0;
+    if (pb_running && int'(pb_run_desc) == p) return int'(pb_remain) + 1 >= m_reach[desc];
+    return !m_started[p];
+  endfunction
+
   task automatic remove_undecided(input int desc, input int now);
     for (int i = 0; i < und_q.size(); i++) begin
       if (und_q[i] == desc) begin
@@ -694,7 +794,7 @@ module tb_admission;
     m_owing[desc] = 1'b1;
     for (int s = 0; s < NUM_STAGES; s++) begin
       mo[s] += lay_e[idx(m_id[desc])][s];
-      entry.rem[s] = m_g[desc][s];
+      entry.rem[s] = m_charged[desc][s];
     end
     entry.desc  = desc;
     entry.freed = 1'b0;
@@ -802,6 +902,10 @@ module tb_admission;
           if (!cand[16])
             fail($sformatf("desc %0d admitted without a passing sample (%b)", h, cand));
           if (first_decision(h)) note_first_decision(h, k);
+          if (k - m_eval_start[h] > max_admit_latency) max_admit_latency = k - m_eval_start[h];
+          if (k - m_eval_start[h] > CHOICE_TO_ADMIT_MAX)
+            fail($sformatf("desc %0d admitted %0d cycles after its evaluation started", h,
+                           k - m_eval_start[h]));
           m_state[h] = ST_ADMIT;
           admit_cycle[h] = k;
           exp_admit[h] = 1'b1;
@@ -878,6 +982,8 @@ module tb_admission;
         h_o[hs][s] = mo[s] + ob_total(s);
         h_late[hs][s] = (k <= bias_late_until) ? bias_late[s] : 0;
       end
+      for (int d = 0; d < NUM_DESC; d++) h_kept[hs][d] = model_kept(d);
+      if (dut.adm_eval_start) m_eval_start[dut.adm_head_q] = k;
       h_pub[hs]  = thm_publish;
       h_cool[hs] = int'(reg_cooldown);
       h_dmax[hs] = int'(reg_defer_max);
@@ -926,6 +1032,28 @@ module tb_admission;
                "release: discarded energy still owed %0d cycles after the flush", k - watch_cycle));
         watch_checked++;
       end
+
+      // charged bias estimate, as chosen in the evaluation's first cycle
+      if (adm_charge_valid) begin
+        int d;
+        bit kept;
+        d = int'(adm_charge_desc);
+        kept = h_kept[(k-CHOICE_TO_CHARGE)%HIST][d];
+        if (k - m_eval_start[d] != CHOICE_TO_CHARGE)
+          fail($sformatf("desc %0d charged %0d cycles after its evaluation started", d,
+                         k - m_eval_start[d]));
+        for (int s = 0; s < NUM_STAGES; s++) begin
+          m_charged[d][s] = kept ? m_gk[d][s] : m_g[d][s];
+          if (field(adm_charge_bias, s) != m_charged[d][s])
+            fail($sformatf("desc %0d stage %0d charged %0d, model %0d (%s)", d, s,
+                           field(adm_charge_bias, s), m_charged[d][s], kept ? "GK" : "G"));
+        end
+        lay_charge[idx(m_id[d])] = kept;
+        if (kept) count_charge_kept++;
+        else count_charge_full++;
+      end
+      if (adm_charge_valid != dut.own_add_apply || adm_charge_desc != dut.own_add_desc)
+        fail("charge does not follow the grant of the owed bias");
 
       // decision bits
       if (adm_admit != exp_admit) fail($sformatf("admit bits %b, model %b", adm_admit, exp_admit));
@@ -1141,7 +1269,11 @@ module tb_admission;
             m_owing[d] = 1'b0;
             m_defers[d] = 0;
             m_arrive[d] = k;
-            for (int s = 0; s < NUM_STAGES; s++) m_g[d][s] = lay_g[idx(id)][s];
+            for (int s = 0; s < NUM_STAGES; s++) begin
+              m_g[d][s]  = lay_g[idx(id)][s];
+              m_gk[d][s] = lay_gk[idx(id)][s];
+            end
+            m_reach[d] = lay_reach_sent[idx(id)];
             if (est_rec_discard || lay_shot_num[idx(id)] <= last_abort_shot) begin
               m_state[d] = ST_DISC;
               exp_discard[d] = 1'b1;
@@ -1886,6 +2018,200 @@ module tb_admission;
     drain("flush eight");
   endtask
 
+  // layers of the kept cases owe G = 40 and GK = 15 at every stage
+  task automatic push_charged(input int reach, input bit reach_rel, input int len,
+                              input bit new_shot, input longint unsigned e = 10);
+    longint unsigned ev[NUM_STAGES];
+    longint unsigned gv[NUM_STAGES];
+    longint unsigned kv[NUM_STAGES];
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      ev[s] = e;
+      gv[s] = 40;
+      kv[s] = 15;
+    end
+    push_kept(ev, gv, kv, reach, reach_rel, len, new_shot, 1'b0, 0);
+  endtask
+
+  task automatic expect_charge(input int id, input bit kept, input string what);
+    if (lay_charge[idx(id)] != int'(kept))
+      fail($sformatf("%s: layer %0d charged %s, wanted %s", what, id,
+                     (lay_charge[idx(id)] < 0) ? "nothing" : (lay_charge[idx(id)] != 0) ? "GK" : "G",
+                     kept ? "GK" : "G"));
+  endtask
+
+  task automatic kept_setup();
+    set_budget(100000);
+    cooldown  = 4;
+    defer_max = 4;
+    commit_regs();
+    publish(0);
+  endtask
+
+  // the first layer after reset has no layer ahead
+  task automatic case_kept_first();
+    if (alloc_tail != 0) fail("kept first: not the first layer after reset");
+    kept_setup();
+    push_charged(0, 1'b0, 5, 1'b1);
+    wait_result(0, 100);
+    expect_result(0, ST_ADMIT, 0, "kept first");
+    expect_charge(0, 1'b0, "kept first");
+    drain("kept first");
+  endtask
+
+  // admitted and not started, with the starts held. The layer behind fits its budget only with
+  // GK in the projection.
+  task automatic case_kept_not_started();
+    int first;
+    set_budget(1000);
+    cooldown  = 4;
+    defer_max = 4;
+    commit_regs();
+    publish(920);
+    hold_starts = 1'b1;
+    first = alloc_tail;
+    push_charged(REACH_NONE, 1'b0, 30, 1'b1);
+    push_charged(REACH_NONE, 1'b0, 5, 1'b0);
+    wait_result(first + 1, 100);
+    expect_result(first, ST_ADMIT, 0, "kept not started");
+    expect_result(first + 1, ST_ADMIT, 0, "kept not started");
+    expect_charge(first + 1, 1'b1, "kept not started");
+    hold_starts = 1'b0;
+    drain("kept not started");
+  endtask
+
+  // the layer behind a deferred layer waits. It is charged GK once the deferred layer is admitted,
+  // and G once that layer is aborted and the layer behind starts the next shot.
+  task automatic case_kept_deferred(input bit aborted);
+    int first;
+    set_budget(1000);
+    cooldown  = 4;
+    defer_max = aborted ? 1 : 4;
+    commit_regs();
+    publish(950);
+    hold_starts = 1'b1;
+    first = alloc_tail;
+    push_charged(REACH_NONE, 1'b0, 30, 1'b1, 100);
+    push_charged(REACH_NONE, 1'b0, 5, aborted);
+    wait_cycles(30);
+    expect_result(first, ST_NONE, 1, "kept deferred");
+    if (lay_charge[idx(first + 1)] >= 0) fail("kept deferred: layer behind a deferred one charged");
+    publish(aborted ? 950 : 0);
+    wait_cycles(30);
+    if (!aborted) begin
+      expect_result(first, ST_ADMIT, 1, "kept deferred");
+      publish(0);
+    end else begin
+      expect_result(first, ST_DISC, 1, "kept deferred then aborted");
+      publish(0);
+    end
+    wait_result(first + 1, 100);
+    expect_result(first + 1, ST_ADMIT, 0, "kept deferred");
+    expect_charge(first + 1, !aborted, aborted ? "kept deferred then aborted" : "kept deferred");
+    hold_starts = 1'b0;
+    drain("kept deferred");
+  endtask
+
+  // the layer ahead was discarded at arrival
+  task automatic case_kept_discarded();
+    int first;
+    longint unsigned ev[NUM_STAGES];
+    longint unsigned gv[NUM_STAGES];
+    kept_setup();
+    early_retire_pct = 0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      ev[s] = 10;
+      gv[s] = 40;
+    end
+    first = alloc_tail;
+    push_flat(10, 40, 60, 1'b1);
+    push_layer(ev, gv, 5, 1'b0, 1'b1, 0);
+    push_charged(REACH_NONE, 1'b0, 5, 1'b1);
+    wait_result(first + 2, 100);
+    expect_result(first + 1, ST_DISC, 0, "kept discarded");
+    expect_result(first + 2, ST_ADMIT, 0, "kept discarded");
+    expect_charge(first + 2, 1'b0, "kept discarded");
+    early_retire_pct = 50;
+    drain("kept discarded");
+  endtask
+
+  // the layer ahead is running, with exactly the reach of cycles left or one fewer
+  task automatic case_kept_running(input int below);
+    int first;
+    kept_setup();
+    rec_latency_min = 3;
+    rec_latency_max = 3;
+    first = alloc_tail;
+    push_charged(REACH_NONE, 1'b0, 120, 1'b1);
+    wait_running(first, 100);
+    wait_cycles(20);
+    push_charged(below, 1'b1, 5, 1'b0);
+    wait_result(first + 1, 100);
+    expect_result(first + 1, ST_ADMIT, 0, "kept running");
+    expect_charge(first + 1, below == 0, $sformatf("kept running, %0d below the reach", below));
+    rec_latency_min = 3;
+    rec_latency_max = 9;
+    drain("kept running");
+  endtask
+
+  // the layer ahead has ended, before or after its free
+  task automatic case_kept_ended(input bit freed);
+    int first;
+    kept_setup();
+    free_delay_min = freed ? 0 : 200;
+    free_delay_max = freed ? 0 : 200;
+    first = alloc_tail;
+    push_charged(REACH_NONE, 1'b0, 4, 1'b1);
+    wait_running(first, 100);
+    while (lay_pb[idx(first)] == PB_RUNNING) @(posedge clk);
+    wait_cycles(4);
+    if ((alloc_head > first) != freed) fail("kept ended: layer ahead in the wrong state");
+    push_charged(0, 1'b0, 5, 1'b0);
+    wait_result(first + 1, 100);
+    expect_result(first + 1, ST_ADMIT, 0, "kept ended");
+    expect_charge(first + 1, 1'b0, "kept ended");
+    free_delay_min = 0;
+    free_delay_max = 2;
+    drain("kept ended");
+  endtask
+
+  // a layer deferred while the layer ahead waits is evaluated again once that layer runs, and is
+  // then charged GK with a short reach and G with none
+  task automatic case_kept_reevaluated(input bit reach_short);
+    int first;
+    kept_setup();
+    publish(99950);
+    hold_starts = 1'b1;
+    first = alloc_tail;
+    push_charged(REACH_NONE, 1'b0, 200, 1'b1, 1);
+    push_charged(reach_short ? 5 : REACH_NONE, 1'b0, 5, 1'b0);
+    wait_cycles(30);
+    expect_result(first, ST_ADMIT, 0, "kept reevaluated");
+    expect_result(first + 1, ST_NONE, 1, "kept reevaluated");
+    hold_starts = 1'b0;
+    wait_running(first, 100);
+    wait_cycles(10);
+    publish(0);
+    wait_result(first + 1, 100);
+    expect_result(first + 1, ST_ADMIT, 1, "kept reevaluated");
+    expect_charge(first + 1, reach_short, "kept reevaluated");
+    drain("kept reevaluated");
+  endtask
+
+  task automatic kept();
+    case_kept_first();
+    case_kept_not_started();
+    case_kept_deferred(1'b0);
+    case_kept_deferred(1'b1);
+    case_kept_discarded();
+    case_kept_running(0);
+    case_kept_running(1);
+    case_kept_ended(1'b0);
+    case_kept_ended(1'b1);
+    case_kept_reevaluated(1'b0);
+    case_kept_reevaluated(1'b1);
+    if (count_charge_kept == 0 || count_charge_full == 0) fail("kept: both charges not seen");
+  endtask
+
   task automatic directed();
     case_exact_budget();
     case_cooldown();
@@ -1989,7 +2315,13 @@ module tb_admission;
       m_owing[d] = 1'b0;
       m_started[d] = 1'b0;
       m_defers[d] = 0;
-      for (int s = 0; s < NUM_STAGES; s++) m_g[d][s] = 0;
+      m_reach[d] = REACH_NONE;
+      m_eval_start[d] = 0;
+      for (int s = 0; s < NUM_STAGES; s++) begin
+        m_g[d][s] = 0;
+        m_gk[d][s] = 0;
+        m_charged[d][s] = 0;
+      end
     end
     for (int i = 0; i < EXP_SLOTS; i++) begin
       x_valid[i] = 1'b0;
@@ -1999,6 +2331,8 @@ module tb_admission;
     est_rec_desc = '0;
     est_rec_pulse = '0;
     est_rec_bias = '0;
+    est_rec_kept = '0;
+    est_rec_reach = '0;
     est_rec_seq = '0;
     est_rec_tag = '0;
     est_rec_shot = '0;
@@ -2010,6 +2344,9 @@ module tb_admission;
     pb_end_desc = '0;
     pb_free_valid = 1'b0;
     pb_free_desc = '0;
+    pb_running = 1'b0;
+    pb_run_desc = '0;
+    pb_remain = '0;
     thm_model = '0;
     thm_pend = '0;
     thm_publish = 1'b0;
@@ -2027,7 +2364,9 @@ module tb_admission;
     running_bench = 1'b1;
     wait_cycles(4);
 
+    if ($test$plusargs("KEPT")) kept_random = 1'b1;
     if (test_name == "directed") directed();
+    else if (test_name == "kept") kept();
     else if (test_name == "random") random_run(layers, 1'b0, 1'b0);
     else if (test_name == "stress") random_run(layers, 1'b1, 1'b0);
     else if (test_name == "bounded") random_run(layers, 1'b0, 1'b1);
@@ -2044,6 +2383,8 @@ module tb_admission;
         "layers %0d admitted %0d deferrals %0d aborts %0d discarded on arrival %0d released %0d",
         alloc_tail, count_admit, count_defer, count_abort, count_arrival_discard, count_release);
     $display("longest first decision %0d cycles", max_first_latency);
+    $display("chose GK %0d times and G %0d times; admit bit at most %0d cycles after the choice",
+             count_charge_kept, count_charge_full, max_admit_latency);
     $display(
         "decision copies %0d, longest %0d cycles; bound armed %0d cycles, bias_w checked %0d; retired %0d, bias taken past the front %0d",
         count_commit, max_commit_latency, count_bound_cycles, count_cover_checks, count_retire,

@@ -5,6 +5,7 @@ module tb_estimator;
   localparam STAGE_E_W = NUM_STAGES * E_W;
   localparam COEF_TABLE_W = NUM_STAGES * NUM_CH * COEF_W;
   localparam BIAS_TABLE_W = NUM_STAGES * NUM_CLASS * BIAS_W;
+  localparam REACH_W = LEAD_W + 1;
   localparam int COEF_MAX = (1 << COEF_W) - 1;
   localparam int SHIFT_MAX = (1 << SHIFT_W) - 1;
   localparam int AMP_MIN = -32768;
@@ -12,6 +13,8 @@ module tb_estimator;
   localparam int DUR_MAX = 65535;
   localparam int WIDE_MAX = 65535;
   localparam longint AWAKE_MARGIN = 10;
+  localparam longint KEEP_LENGTH_MIN = 24;
+  localparam longint REACH_MARGIN = 24;
   localparam int IDLE_TIMEOUT = 64;
   localparam longint WATCHDOG_CYCLES = 20_000_000;
   localparam int MAX_REPORTS = 20;
@@ -20,6 +23,9 @@ module tb_estimator;
     logic [DESC_W-1:0] desc;
     logic [STAGE_E_W-1:0] pulse;
     logic [STAGE_E_W-1:0] bias;
+    logic [STAGE_E_W-1:0] kept;
+    longint reach;
+    bit kept_none;
     logic [SEQ_W-1:0] seq;
     logic [TAG_W-1:0] tag;
     logic [SHOT_W-1:0] shot;
@@ -39,6 +45,10 @@ module tb_estimator;
   logic [CNT_W-1:0] int_est_count_xy = '0;
   logic [CNT_W-1:0] int_est_count_flux = '0;
   logic [CNT_W-1:0] int_est_count_ro = '0;
+  logic [CNT_W-1:0] int_est_keep_xy = '0;
+  logic [CNT_W-1:0] int_est_keep_flux = '0;
+  logic [CNT_W-1:0] int_est_keep_ro = '0;
+  logic [LEN_W-1:0] int_est_prev_length = '0;
   logic [SEQ_W-1:0] int_est_seq = '0;
   logic [TAG_W-1:0] int_est_tag = '0;
   logic [SHOT_W-1:0] int_est_shot = '0;
@@ -52,6 +62,8 @@ module tb_estimator;
   wire [DESC_W-1:0] est_rec_desc;
   wire [STAGE_E_W-1:0] est_rec_pulse;
   wire [STAGE_E_W-1:0] est_rec_bias;
+  wire [STAGE_E_W-1:0] est_rec_kept;
+  wire [REACH_W-1:0] est_rec_reach;
   wire [SEQ_W-1:0] est_rec_seq;
   wire [TAG_W-1:0] est_rec_tag;
   wire [SHOT_W-1:0] est_rec_shot;
@@ -60,36 +72,42 @@ module tb_estimator;
   wire [STAGE_E_W-1:0] est_lifetime;
 
   mpc_estimator dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .int_est_valid     (int_est_valid),
-      .int_est_close     (int_est_close),
-      .int_est_desc      (int_est_desc),
-      .int_est_channel   (int_est_channel),
-      .int_est_amp       (int_est_amp),
-      .int_est_dur       (int_est_dur),
-      .int_est_length    (int_est_length),
-      .int_est_count_xy  (int_est_count_xy),
-      .int_est_count_flux(int_est_count_flux),
-      .int_est_count_ro  (int_est_count_ro),
-      .int_est_seq       (int_est_seq),
-      .int_est_tag       (int_est_tag),
-      .int_est_shot      (int_est_shot),
-      .int_est_discard   (int_est_discard),
-      .reg_coef          (reg_coef),
-      .reg_shift         (reg_shift),
-      .reg_bias          (reg_bias),
-      .reg_lead          (reg_lead),
-      .est_rec_valid     (est_rec_valid),
-      .est_rec_desc      (est_rec_desc),
-      .est_rec_pulse     (est_rec_pulse),
-      .est_rec_bias      (est_rec_bias),
-      .est_rec_seq       (est_rec_seq),
-      .est_rec_tag       (est_rec_tag),
-      .est_rec_shot      (est_rec_shot),
-      .est_rec_discard   (est_rec_discard),
-      .est_idle          (est_idle),
-      .est_lifetime      (est_lifetime)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .int_est_valid      (int_est_valid),
+      .int_est_close      (int_est_close),
+      .int_est_desc       (int_est_desc),
+      .int_est_channel    (int_est_channel),
+      .int_est_amp        (int_est_amp),
+      .int_est_dur        (int_est_dur),
+      .int_est_length     (int_est_length),
+      .int_est_count_xy   (int_est_count_xy),
+      .int_est_count_flux (int_est_count_flux),
+      .int_est_count_ro   (int_est_count_ro),
+      .int_est_keep_xy    (int_est_keep_xy),
+      .int_est_keep_flux  (int_est_keep_flux),
+      .int_est_keep_ro    (int_est_keep_ro),
+      .int_est_prev_length(int_est_prev_length),
+      .int_est_seq        (int_est_seq),
+      .int_est_tag        (int_est_tag),
+      .int_est_shot       (int_est_shot),
+      .int_est_discard    (int_est_discard),
+      .reg_coef           (reg_coef),
+      .reg_shift          (reg_shift),
+      .reg_bias           (reg_bias),
+      .reg_lead           (reg_lead),
+      .est_rec_valid      (est_rec_valid),
+      .est_rec_desc       (est_rec_desc),
+      .est_rec_pulse      (est_rec_pulse),
+      .est_rec_bias       (est_rec_bias),
+      .est_rec_kept       (est_rec_kept),
+      .est_rec_reach      (est_rec_reach),
+      .est_rec_seq        (est_rec_seq),
+      .est_rec_tag        (est_rec_tag),
+      .est_rec_shot       (est_rec_shot),
+      .est_rec_discard    (est_rec_discard),
+      .est_idle           (est_idle),
+      .est_lifetime       (est_lifetime)
   );
 
   always #1 clk = ~clk;
@@ -107,6 +125,8 @@ module tb_estimator;
   bit layer_saturated[NUM_STAGES];
   int layer_pulses;
   longint records_sent;
+  longint kept_records;
+  longint kept_below;
   logic [DESC_W-1:0] next_desc;
   record_t expected[$];
   longint close_cycles[$];
@@ -182,6 +202,50 @@ module tb_estimator;
         longint'(count_flux) * bias[stage][CLASS_FLUX] + longint'(count_ro) * bias[stage][CLASS_RO];
     if (n == 0 || power == 0) return '0;
     return limit(ceil_shift(128'(power) * 128'(awake), BIAS_FRAC) + 128'(awake / 64) + 128'd2);
+  endfunction
+
+  // kept channels count only behind a previous layer of at least 24 cycles
+  function automatic longint kept_count(input int keep, input int prev_length);
+    return (longint'(prev_length) < KEEP_LENGTH_MIN) ? 0 : longint'(keep);
+  endfunction
+
+  function automatic longint wake_window(input int counts[3], input int keeps[3],
+                                         input int prev_length);
+    longint m = 0;
+    for (int c = 0; c < 3; c++) m += longint'(counts[c]) - kept_count(keeps[c], prev_length);
+    return 32 * ((m + 3) / 4) + 32;
+  endfunction
+
+  function automatic longint reach_of(input int counts[3], input int keeps[3],
+                                      input int prev_length);
+    return longint'(lead) + wake_window(counts, keeps, prev_length) + REACH_MARGIN;
+  endfunction
+
+  function automatic logic [E_W-1:0] kept_estimate(input int stage, input int length,
+                                                   input int counts[3], input int keeps[3],
+                                                   input int prev_length);
+    longint v = wake_window(counts, keeps, prev_length);
+    longint awake_woken = longint'(length) + longint'(lead) + v + AWAKE_MARGIN;
+    longint gap = longint'(lead) + v + REACH_MARGIN - longint'(prev_length);
+    longint awake_kept;
+    longint power = 0;
+    longint power_kept = 0;
+    longint power_woken = 0;
+    if (gap < 0) gap = 0;
+    if (gap > longint'(lead) + v) gap = longint'(lead) + v;
+    awake_kept = longint'(length) + AWAKE_MARGIN + gap;
+    for (int c = 0; c < 3; c++) begin
+      longint k = kept_count(keeps[c], prev_length);
+      power += longint'(counts[c]) * bias[stage][c];
+      power_kept += k * bias[stage][c];
+      power_woken += (longint'(counts[c]) - k) * bias[stage][c];
+    end
+    if (power == 0) return '0;
+    return limit(
+        ceil_shift(
+            128'(power_kept) * 128'(awake_kept) + 128'(power_woken) * 128'(awake_woken),
+            BIAS_FRAC) + 128'(awake_woken / 64) + 128'd2
+    );
   endfunction
 
   // parameters go to the unit only while it is idle
@@ -275,6 +339,10 @@ module tb_estimator;
     int_est_count_xy = CNT_W'($urandom);
     int_est_count_flux = CNT_W'($urandom);
     int_est_count_ro = CNT_W'($urandom);
+    int_est_keep_xy = CNT_W'($urandom);
+    int_est_keep_flux = CNT_W'($urandom);
+    int_est_keep_ro = CNT_W'($urandom);
+    int_est_prev_length = LEN_W'($urandom);
     int_est_seq = SEQ_W'($urandom);
     int_est_tag = TAG_W'($urandom);
     int_est_shot = SHOT_W'($urandom);
@@ -284,8 +352,11 @@ module tb_estimator;
   endtask
 
   task automatic send_close(input int length, input int count_xy, input int count_flux,
-                            input int count_ro);
+                            input int count_ro, input int keep_xy = 0, input int keep_flux = 0,
+                            input int keep_ro = 0, input int prev_length = 0);
     record_t record;
+    int counts[3] = '{count_xy, count_flux, count_ro};
+    int keeps[3] = '{keep_xy, keep_flux, keep_ro};
     gap();
     @(negedge clk);
     measure_layer();
@@ -297,10 +368,14 @@ module tb_estimator;
     for (int stage = 0; stage < NUM_STAGES; stage++) begin
       record.pulse[stage*E_W+:E_W] = layer_energy[stage];
       record.bias[stage*E_W+:E_W] = bias_estimate(stage, length, count_xy, count_flux, count_ro);
+      record.kept[stage*E_W+:E_W] = kept_estimate(stage, length, counts, keeps, prev_length);
       layer_energy[stage] = '0;
       layer_exact[stage] = '0;
       layer_saturated[stage] = 1'b0;
     end
+    record.reach = reach_of(counts, keeps, prev_length);
+    record.kept_none = 1'b1;
+    foreach (keeps[c]) if (kept_count(keeps[c], prev_length) != 0) record.kept_none = 1'b0;
     layer_pulses = 0;
     expected.push_back(record);
     records_sent++;
@@ -315,6 +390,10 @@ module tb_estimator;
     int_est_count_xy = CNT_W'(count_xy);
     int_est_count_flux = CNT_W'(count_flux);
     int_est_count_ro = CNT_W'(count_ro);
+    int_est_keep_xy = CNT_W'(keep_xy);
+    int_est_keep_flux = CNT_W'(keep_flux);
+    int_est_keep_ro = CNT_W'(keep_ro);
+    int_est_prev_length = LEN_W'(prev_length);
     int_est_seq = record.seq;
     int_est_tag = record.tag;
     int_est_shot = record.shot;
@@ -323,9 +402,33 @@ module tb_estimator;
     int_est_valid <= 1'b0;
   endtask
 
+  function automatic int pick_keep(input int count);
+    int unsigned choice = $urandom_range(5);
+    case (choice)
+      0, 1: return 0;
+      2: return count;
+      default: return $urandom_range(count);
+    endcase
+  endfunction
+
+  function automatic int pick_prev_length();
+    int unsigned choice = $urandom_range(9);
+    case (choice)
+      0: return $urandom_range(KEEP_LENGTH_MIN - 1);
+      1: return KEEP_LENGTH_MIN;
+      2: return WIDE_MAX;
+      3, 4: return (int'(lead) > WIDE_MAX - 600) ? WIDE_MAX : int'(lead) + $urandom_range(600);
+      5, 6: return $urandom_range(1000, KEEP_LENGTH_MIN);
+      default: return $urandom_range(WIDE_MAX);
+    endcase
+  endfunction
+
   task automatic send_random_close();
-    send_close($urandom_range(WIDE_MAX, 1), $urandom_range(NUM_XY), $urandom_range(NUM_FLUX),
-               $urandom_range(NUM_RO));
+    int count_xy = $urandom_range(NUM_XY);
+    int count_flux = $urandom_range(NUM_FLUX);
+    int count_ro = $urandom_range(NUM_RO);
+    send_close($urandom_range(WIDE_MAX, 1), count_xy, count_flux, count_ro, pick_keep(count_xy),
+               pick_keep(count_flux), pick_keep(count_ro), pick_prev_length());
   endtask
 
   task automatic wait_idle();
@@ -410,7 +513,26 @@ module tb_estimator;
              record.bias[stage*E_W+:E_W]
              ));
       end
+      if (est_rec_kept[stage*E_W+:E_W] !== record.kept[stage*E_W+:E_W]) begin
+        fail($sformatf(
+             "desc %0d stage %0d kept estimate %0d, expected %0d",
+             record.desc,
+             stage,
+             est_rec_kept[stage*E_W+:E_W],
+             record.kept[stage*E_W+:E_W]
+             ));
+      end
+      if (record.kept_none && est_rec_kept[stage*E_W+:E_W] !== est_rec_bias[stage*E_W+:E_W]) begin
+        fail($sformatf(
+             "desc %0d stage %0d kept estimate differs from G with nothing kept", record.desc, stage
+             ));
+      end
     end
+    if (longint'(est_rec_reach) != record.reach || $isunknown(est_rec_reach)) begin
+      fail($sformatf("desc %0d reach %0d, expected %0d", record.desc, est_rec_reach, record.reach));
+    end
+    kept_records++;
+    if (!record.kept_none && est_rec_kept != est_rec_bias) kept_below++;
   endtask
 
   // parameter sets
@@ -599,7 +721,11 @@ module tb_estimator;
     // one pulse saturates stages 0 and 3, two saturate stage 1, three stage 2
     for (int count = 1; count <= 4; count++) begin
       repeat (count) send_pulse($urandom_range(NUM_CH - 1), AMP_MIN, DUR_MAX);
-      send_close(WIDE_MAX, NUM_XY, NUM_FLUX, NUM_RO);
+      if (count % 2 == 0) begin
+        send_close(WIDE_MAX, NUM_XY, NUM_FLUX, NUM_RO, NUM_XY, NUM_FLUX, NUM_RO, KEEP_LENGTH_MIN);
+      end else begin
+        send_close(WIDE_MAX, NUM_XY, NUM_FLUX, NUM_RO);
+      end
     end
 
     // small pulses after a saturated one, then a fresh layer
@@ -693,6 +819,67 @@ module tb_estimator;
     wait_idle();
   endtask
 
+  // kept estimate: short, exact and long previous layers, shared and woken channels, the start
+  // gap around zero, stages without bias, the largest inputs and the largest LEAD
+  task automatic test_kept();
+    int leads[4] = '{0, 37, 1000, WIDE_MAX};
+    int lengths[4] = '{1, 24, 1000, WIDE_MAX};
+    int cases[14][7] = '{
+        '{4, 2, 1, 0, 0, 0, 0},
+        '{4, 2, 1, 4, 2, 1, 23},
+        '{4, 2, 1, 4, 2, 1, 1},
+        '{4, 2, 1, 4, 2, 1, 24},
+        '{4, 2, 1, 4, 2, 1, 25},
+        '{NUM_XY, NUM_FLUX, NUM_RO, NUM_XY, NUM_FLUX, NUM_RO, 24},
+        '{NUM_XY, NUM_FLUX, NUM_RO, NUM_XY, NUM_FLUX, NUM_RO, 100},
+        '{NUM_XY, NUM_FLUX, NUM_RO, NUM_XY, NUM_FLUX, NUM_RO, WIDE_MAX},
+        '{5, 3, 2, 0, 0, 0, 500},
+        '{6, 5, 4, 6, 0, 2, 300},
+        '{6, 5, 4, 0, 5, 0, 300},
+        '{6, 5, 4, 1, 1, 1, 300},
+        '{0, 0, 0, 0, 0, 0, 100},
+        '{5, 0, 0, 5, 0, 0, 30}
+    };
+    kept_records = 0;
+    kept_below   = 0;
+    for (int set = 0; set < 4; set++) begin
+      random_params();
+      for (int stage = 0; stage < NUM_STAGES; stage++) begin
+        for (int c = 0; c < NUM_CLASS; c++) begin
+          case (set)
+            0: bias[stage][c] = $urandom_range(WIDE_MAX, 1);
+            1: bias[stage][c] = (stage == 1 || (stage == 2 && c == CLASS_XY)) ? 0 : 300 + c;
+            2: bias[stage][c] = WIDE_MAX;
+            default: bias[stage][c] = pick_wide();
+          endcase
+        end
+      end
+      foreach (leads[l]) begin
+        lead = leads[l];
+        wait_idle();
+        load_params();
+        foreach (cases[c]) begin
+          foreach (lengths[n]) begin
+            send_close(lengths[n], cases[c][0], cases[c][1], cases[c][2], cases[c][3], cases[c][4],
+                       cases[c][5], cases[c][6]);
+          end
+        end
+
+        // start gap of -1, 0 and +1 cycles, with three channels of each class woken
+        for (int delta = -1; delta <= 1; delta++) begin
+          int counts[3] = '{6, 5, 4};
+          int keeps[3] = '{3, 2, 1};
+          int gap_zero = int'(reach_of(counts, keeps, KEEP_LENGTH_MIN));
+          if (gap_zero + delta <= WIDE_MAX) begin
+            send_close(500, 6, 5, 4, 3, 2, 1, gap_zero + delta);
+          end
+        end
+      end
+      wait_idle();
+    end
+    if (kept_below == 0) fail("no record had a kept estimate below G");
+  endtask
+
   initial begin
     int unsigned seed;
     if ($value$plusargs("SEED=%d", seed)) process::self().srandom(seed);
@@ -719,12 +906,14 @@ module tb_estimator;
       "full_layer": test_full_layer();
       "bias": test_bias();
       "empty": test_empty();
+      "kept": test_kept();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();
 
     $display("test %s: %0d pulses, %0d records, latency %0d cycles", test_name, pulses_sent,
              records_sent, latency);
+    $display("kept estimates: %0d records, %0d below G", kept_records, kept_below);
     $display("rounding: %0d energies, max |error| %f LSB, mean error %f LSB", energies_rounded,
              error_max, (energies_rounded > 0) ? error_sum / energies_rounded : 0.0);
     $display("ties: %0d (%0d even, %0d odd), mean error %f LSB", ties, ties_even, ties_odd,

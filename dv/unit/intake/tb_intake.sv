@@ -43,6 +43,10 @@ module tb_intake;
     logic [6:0] count_xy;
     logic [6:0] count_flux;
     logic [6:0] count_ro;
+    logic [6:0] keep_xy;
+    logic [6:0] keep_flux;
+    logic [6:0] keep_ro;
+    logic [15:0] prev_length;
     logic [7:0] seq;
     logic [15:0] tag;
     logic [15:0] shot;
@@ -115,6 +119,10 @@ module tb_intake;
   logic [6:0] int_est_count_xy;
   logic [6:0] int_est_count_flux;
   logic [6:0] int_est_count_ro;
+  logic [6:0] int_est_keep_xy;
+  logic [6:0] int_est_keep_flux;
+  logic [6:0] int_est_keep_ro;
+  logic [15:0] int_est_prev_length;
   logic [7:0] int_est_seq;
   logic [15:0] int_est_tag;
   logic [15:0] int_est_shot;
@@ -138,54 +146,58 @@ module tb_intake;
   logic [255:0] que_rd_data;
 
   mpc_intake u_intake (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .s_axis_tvalid     (s_axis_tvalid),
-      .s_axis_tready     (s_axis_tready),
-      .s_axis_tdata      (s_axis_tdata),
-      .s_axis_tlast      (s_axis_tlast),
-      .reg_enable        (reg_enable),
-      .reg_est_commit_req(reg_est_commit_req),
-      .reg_flush         (reg_flush),
-      .int_commit_go     (int_commit_go),
-      .est_idle          (est_idle),
-      .pb_que_rd_ptr     (pb_que_rd_ptr),
-      .pb_free_valid     (pb_free_valid),
-      .adm_abort_valid   (adm_abort_valid),
-      .adm_abort_seq     (adm_abort_seq),
-      .int_que_wr_en     (int_que_wr_en),
-      .int_que_wr_idx    (int_que_wr_idx),
-      .int_que_wr_data   (int_que_wr_data),
-      .int_open_valid    (int_open_valid),
-      .int_open_desc     (int_open_desc),
-      .int_est_valid     (int_est_valid),
-      .int_est_close     (int_est_close),
-      .int_est_desc      (int_est_desc),
-      .int_est_channel   (int_est_channel),
-      .int_est_amp       (int_est_amp),
-      .int_est_dur       (int_est_dur),
-      .int_est_length    (int_est_length),
-      .int_est_count_xy  (int_est_count_xy),
-      .int_est_count_flux(int_est_count_flux),
-      .int_est_count_ro  (int_est_count_ro),
-      .int_est_seq       (int_est_seq),
-      .int_est_tag       (int_est_tag),
-      .int_est_shot      (int_est_shot),
-      .int_est_discard   (int_est_discard),
-      .int_close_valid   (int_close_valid),
-      .int_close_desc    (int_close_desc),
-      .int_close_base    (int_close_base),
-      .int_close_count   (int_close_count),
-      .int_close_length  (int_close_length),
-      .int_close_discard (int_close_discard),
-      .int_close_mask    (int_close_mask),
-      .int_format_evt    (int_format_evt),
-      .int_log_valid     (int_log_valid),
-      .int_log_shot      (int_log_shot),
-      .int_log_tag       (int_log_tag),
-      .int_dropping      (int_dropping),
-      .int_in_layer      (int_in_layer),
-      .int_cur_seq       (int_cur_seq)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axis_tvalid      (s_axis_tvalid),
+      .s_axis_tready      (s_axis_tready),
+      .s_axis_tdata       (s_axis_tdata),
+      .s_axis_tlast       (s_axis_tlast),
+      .reg_enable         (reg_enable),
+      .reg_est_commit_req (reg_est_commit_req),
+      .reg_flush          (reg_flush),
+      .int_commit_go      (int_commit_go),
+      .est_idle           (est_idle),
+      .pb_que_rd_ptr      (pb_que_rd_ptr),
+      .pb_free_valid      (pb_free_valid),
+      .adm_abort_valid    (adm_abort_valid),
+      .adm_abort_seq      (adm_abort_seq),
+      .int_que_wr_en      (int_que_wr_en),
+      .int_que_wr_idx     (int_que_wr_idx),
+      .int_que_wr_data    (int_que_wr_data),
+      .int_open_valid     (int_open_valid),
+      .int_open_desc      (int_open_desc),
+      .int_est_valid      (int_est_valid),
+      .int_est_close      (int_est_close),
+      .int_est_desc       (int_est_desc),
+      .int_est_channel    (int_est_channel),
+      .int_est_amp        (int_est_amp),
+      .int_est_dur        (int_est_dur),
+      .int_est_length     (int_est_length),
+      .int_est_count_xy   (int_est_count_xy),
+      .int_est_count_flux (int_est_count_flux),
+      .int_est_count_ro   (int_est_count_ro),
+      .int_est_keep_xy    (int_est_keep_xy),
+      .int_est_keep_flux  (int_est_keep_flux),
+      .int_est_keep_ro    (int_est_keep_ro),
+      .int_est_prev_length(int_est_prev_length),
+      .int_est_seq        (int_est_seq),
+      .int_est_tag        (int_est_tag),
+      .int_est_shot       (int_est_shot),
+      .int_est_discard    (int_est_discard),
+      .int_close_valid    (int_close_valid),
+      .int_close_desc     (int_close_desc),
+      .int_close_base     (int_close_base),
+      .int_close_count    (int_close_count),
+      .int_close_length   (int_close_length),
+      .int_close_discard  (int_close_discard),
+      .int_close_mask     (int_close_mask),
+      .int_format_evt     (int_format_evt),
+      .int_log_valid      (int_log_valid),
+      .int_log_shot       (int_log_shot),
+      .int_log_tag        (int_log_tag),
+      .int_dropping       (int_dropping),
+      .int_in_layer       (int_in_layer),
+      .int_cur_seq        (int_cur_seq)
   );
 
   mpc_layer_queue u_queue (
@@ -227,6 +239,8 @@ module tb_intake;
   logic [15:0] m_tag;
   logic [15:0] m_length;
   int m_count;
+  logic [63:0] m_prev_mask;
+  logic [15:0] m_prev_length;
   int m_offset[256];
   int m_end[256];
   int m_channel[256];
@@ -255,6 +269,8 @@ module tb_intake;
     m_desc_next = '0;
     m_wr = '0;
     m_count = 0;
+    m_prev_mask = '0;
+    m_prev_length = '0;
     m_reason = R_NONE;
     m_errors = 0;
     m_writes = 0;
@@ -296,6 +312,7 @@ module tb_intake;
     int xy = 0;
     int flux = 0;
     int ro = 0;
+    int keep[3] = '{0, 0, 0};
     for (int i = 0; i < m_count; i++) mask[m_channel[i]] = 1'b1;
     for (int ch = 0; ch < 64; ch++) begin
       if (mask[ch]) begin
@@ -303,6 +320,7 @@ module tb_intake;
         else if (ch < 56) flux++;
         else ro++;
       end
+      if (mask[ch] && m_prev_mask[ch]) keep[(ch<32)?0 : (ch<56)?1 : 2]++;
     end
     c.desc = m_desc;
     c.base = m_base;
@@ -319,6 +337,12 @@ module tb_intake;
     t.count_xy = 7'(xy);
     t.count_flux = 7'(flux);
     t.count_ro = 7'(ro);
+    t.keep_xy = 7'(keep[0]);
+    t.keep_flux = 7'(keep[1]);
+    t.keep_ro = 7'(keep[2]);
+    t.prev_length = m_prev_length;
+    m_prev_mask = mask;
+    m_prev_length = m_length;
     t.seq = m_seq;
     t.tag = m_tag;
     t.shot = m_shot;
@@ -554,6 +578,7 @@ module tb_intake;
   int dut_opens = 0;
   logic [7:0] close_seq = '0;
   logic close_discard = 1'b0;
+  logic [36:0] close_keep = '0;
   logic [9:0] dut_wr_ptr = '0;
   logic flush_hit = 1'b0;
 
@@ -649,6 +674,21 @@ module tb_intake;
           end else if (t.close) begin
             close_seq = int_est_seq;
             close_discard = int_est_discard;
+            close_keep = {int_est_keep_xy, int_est_keep_flux, int_est_keep_ro, int_est_prev_length};
+            if ({int_est_keep_xy, int_est_keep_flux, int_est_keep_ro, int_est_prev_length} !==
+                {t.keep_xy, t.keep_flux, t.keep_ro, t.prev_length})
+              fail($sformatf(
+                   "close token d%0d kept %0d/%0d/%0d after a layer of %0d, expected %0d/%0d/%0d after %0d",
+                   int_est_desc,
+                   int_est_keep_xy,
+                   int_est_keep_flux,
+                   int_est_keep_ro,
+                   int_est_prev_length,
+                   t.keep_xy,
+                   t.keep_flux,
+                   t.keep_ro,
+                   t.prev_length
+                   ));
             if ({int_est_desc, int_est_length, int_est_count_xy, int_est_count_flux,
                  int_est_count_ro, int_est_seq, int_est_tag, int_est_shot, int_est_discard} !==
                 {t.desc, t.length, t.count_xy, t.count_flux, t.count_ro, t.seq, t.tag,
@@ -1064,6 +1104,94 @@ module tb_intake;
     if (dut_opens - opens != 4)
       fail($sformatf("descriptor takers: %0d opens, expected 4", dut_opens - opens));
     check_status("format end");
+  endtask
+
+  // channels shared with the previous layer, counted per class, and its length
+  task automatic keep_layer(input int tag, input int length, input int channels[$]);
+    send(layer_header(tag, length), channels.size() == 0);
+    foreach (channels[i]) send(pulse(channels[i], 100 + i, 1, i), i == channels.size() - 1);
+  endtask
+
+  task automatic expect_keep(input string what, input int xy, input int flux, input int ro,
+                             input int prev_length);
+    wait_quiet();
+    if (close_keep !== {7'(xy), 7'(flux), 7'(ro), 16'(prev_length)})
+      fail($sformatf(
+           "%s: kept %0d/%0d/%0d after a layer of %0d, expected %0d/%0d/%0d after %0d",
+           what,
+           close_keep[36:30],
+           close_keep[29:23],
+           close_keep[22:16],
+           close_keep[15:0],
+           xy,
+           flux,
+           ro,
+           prev_length
+           ));
+  endtask
+
+  task automatic run_keep();
+    send(shot_header(90));
+    keep_layer(600, 30, '{0, 1, 33, 57});
+    expect_keep("first layer after reset", 0, 0, 0, 0);
+    keep_layer(601, 24, '{0, 1, 33, 57, 0});
+    expect_keep("all shared", 2, 1, 1, 30);
+    keep_layer(602, 40, '{2, 3, 40});
+    expect_keep("none shared", 0, 0, 0, 24);
+    keep_layer(603, 23, '{0, 2, 33, 40, 57, 58, 3});
+    expect_keep("mixed classes", 2, 1, 0, 40);
+    keep_layer(604, 100, '{2, 40, 58, 10});
+    expect_keep("behind a layer of 23 cycles", 1, 1, 1, 23);
+
+    // a layer closed by a format error keeps the pulses it wrote
+    send(layer_header(605, 50));
+    send(pulse(5, 1, 1, 0));
+    send(pulse(34, 1, 1, 1));
+    send(pulse(60, 1, 1, 2));
+    send(pulse(6, 1, 0, 3), 1'b1);
+    wait_quiet();
+    if (!close_discard) fail("duration 0 did not discard the layer");
+    send(shot_header(91));
+    keep_layer(606, 20, '{5, 34, 60, 6});
+    expect_keep("behind a discarded layer", 1, 1, 1, 50);
+
+    // a shot header closes the layer, and the next layer's first pulse follows two cycles later
+    send(layer_header(607, 60));
+    send(pulse(7, 1, 1, 0));
+    send(pulse(35, 1, 1, 1));
+    send(shot_header(92));
+    keep_layer(608, 30, '{7, 35, 8});
+    expect_keep("first pulse right behind the close", 1, 1, 0, 60);
+
+    // a flush in mid-layer
+    send(layer_header(609, 70));
+    send(pulse(9, 1, 1, 0));
+    send(pulse(41, 1, 1, 1));
+    send(pulse(10, 1, 1, 2), 1'b0, 1'b1);
+    wait_quiet();
+    send(shot_header(93));
+    keep_layer(610, 30, '{9, 41, 61, 10});
+    expect_keep("behind a flushed layer", 1, 1, 0, 70);
+
+    // a header of length 0 and an empty layer
+    send(layer_header(611, 0), 1'b1);
+    wait_quiet();
+    send(shot_header(94));
+    keep_layer(612, 30, '{9});
+    expect_keep("behind a header of length 0", 0, 0, 0, 0);
+    keep_layer(613, 77, '{});
+    expect_keep("empty layer", 0, 0, 0, 30);
+    keep_layer(614, 30, '{9, 11});
+    expect_keep("behind an empty layer", 0, 0, 0, 77);
+
+    // a reset forgets the previous layer
+    reset_all();
+    send(shot_header(95));
+    keep_layer(615, 30, '{9, 11});
+    expect_keep("first layer after a reset", 0, 0, 0, 0);
+    keep_layer(616, 30, '{11, 9});
+    expect_keep("same channels in another order", 2, 0, 0, 30);
+    check_status("keep end");
   endtask
 
   task automatic run_control();
@@ -1501,6 +1629,7 @@ module tb_intake;
       "control": run_control();
       "backpressure": run_backpressure();
       "drop_full": run_drop_full();
+      "keep": run_keep();
       "sequence": run_sequence();
       "random": run_random();
       "directed": begin
