@@ -35,6 +35,8 @@ REEVAL_SLACK = FIRST_DECISION + DECISION_COPY
 HOLD_DELAY = 8
 RELEASE_DELAY = 10
 FREE_SLACK = 2
+# a charge is matched to an admit bit at most this far from it
+CHARGE_REACH = 8
 STAGES = range(word.NUM_STAGES)
 
 
@@ -201,6 +203,7 @@ class Checker:
         self.report = report
         self.dev_energy = Deviation()
         self.dev_bias = Deviation()
+        self.dev_kept = Deviation()
         self.dev_lifetime = Deviation()
         self.dev_h1 = Deviation()
         self.dev_h2 = Deviation()
@@ -214,6 +217,8 @@ class Checker:
         self.invariant_span = None
         self.reeval_worst = None
         self.untimed = []
+        self.kept_rule = False
+        self.charges_kept = 0
 
     # parameters
 
@@ -328,9 +333,20 @@ class Checker:
             for energy in layer.pulse_energy:
                 layer.energy = [word.saturate(a + b) for a, b in zip(layer.energy, energy)]
             layer.bias = word.layer_bias(layer.channels(), layer.length, params.lead, params.bias)
+            previous = None
+            if layer.index > 0:
+                earlier = t.layers[layer.index - 1]
+                previous = (earlier.channels(), earlier.length)
+            layer.kept = word.layer_kept(layer.channels(), layer.length, params.lead, params.bias,
+                                         previous)
+            layer.reach = word.layer_reach(layer.channels(), params.lead, previous)
+            layer.charged = layer.bias
+            layer.charge_kept = False
             layer.energy_real = real.layer_energy(pulses, params.coef, params.shift)
             layer.bias_real = real.layer_bias(layer.channels(), layer.length, params.lead,
                                               params.bias)
+            layer.kept_real = real.layer_kept(layer.channels(), layer.length, params.lead,
+                                              params.bias, previous)
             if layer.record is None:
                 closed = self.close_time(layer)
                 if not t.cut or (layer.close_time is not None and closed + 64 < t.done):
@@ -352,8 +368,23 @@ class Checker:
                                      (where, bias[s], layer.bias[s]))
                 self.dev_bias.add(bias[s], layer.bias_real[s], "G of " + where, self.report,
                                   "bias against float")
+            if layer.record_kept is None:
+                if self.kept_rule:
+                    self.report.fail("record", "record of %s without GK" % layer.name())
+                continue
+            kept, reach = layer.record_kept
+            if reach != layer.reach:
+                self.report.fail("reach exact", "%s: reach %d, expected %d" %
+                                 (layer.name(), reach, layer.reach))
+            for s in STAGES:
+                where = "%s stage %d" % (layer.name(), s)
+                if kept[s] != layer.kept[s]:
+                    self.report.fail("kept exact", "%s: GK %d, expected %d" %
+                                     (where, kept[s], layer.kept[s]))
+                self.dev_kept.add(kept[s], layer.kept_real[s], "GK of " + where, self.report,
+                                  "kept against float")
         if t.record_next < len(t.records):
-            time, desc, tag, _, _ = t.records[t.record_next]
+            time, desc, tag = t.records[t.record_next][:3]
             self.report.fail("record", "%d records match no layer, the first of tag %d in cycle "
                              "%d" % (len(t.records) - t.record_next, tag, time))
 
@@ -627,7 +658,7 @@ class Checker:
                 continue
             model.admit(layer.admit_time, layer.index,
                         layer.energy_real if floating else layer.energy,
-                        layer.bias_real if floating else layer.bias)
+                        layer.charged_real if floating else layer.charged)
             if layer.deposit_time is not None:
                 model.leave(layer.deposit_time + 1, layer.index)
             elif layer.start is None and layer.discard_range is not None:
@@ -702,16 +733,112 @@ class Checker:
                     self.report.fail("log", "admit entry of %s stamped %d, admit bit in cycle %d" %
                                      (layer.name(), entry.stamp, layer.admit_time))
 
-    def project(self, layer, time, floating, late=False):
+    def project(self, layer, time, floating, late=False, kept=False):
         if floating:
             owed = self.owed_real_late if late else self.owed_real
             parts = (self.model_line_real.at(time), self.pending_real.at(time), owed.at(time),
-                     layer.energy_real, layer.bias_real)
+                     layer.energy_real, layer.kept_real if kept else layer.bias_real)
         else:
             owed = self.owed_late if late else self.owed
             parts = (self.model.at(time), [min(v, FULL) for v in self.pending.at(time)],
-                     owed.at(time), layer.energy, layer.bias)
+                     owed.at(time), layer.energy, layer.kept if kept else layer.bias)
         return [sum(part[s] for part in parts) for s in STAGES]
+
+    # charge rule
+
+    def charge_options(self, layer, cycle):
+        # GK (True) or G (False) as the rule reads the previous layer in one cycle. A discard
+        # between its cause and its bit allows both.
+        if not self.kept_rule or layer.index == 0:
+            return {False}
+        earlier = self.trace.layers[layer.index - 1]
+        if earlier.admit_time is None or earlier.admit_time > cycle:
+            return {False}
+        if earlier.discard_time is not None and earlier.discard_time <= cycle:
+            return {False}
+        if earlier.start is None or earlier.start > cycle:
+            keeps = True
+        elif earlier.end is not None and earlier.end < cycle:
+            keeps = False
+        else:
+            keeps = earlier.start + earlier.length - cycle >= layer.reach
+        if earlier.discard_range is not None and earlier.discard_range[0] <= cycle:
+            return {keeps, False}
+        return {keeps}
+
+    def sample_options(self, layer, sample, admit=False):
+        # The rule is read in the cycle before M, D and O are taken, and an admit is held to
+        # the charge it made.
+        if admit and layer.charge_seen is not None:
+            return {layer.charge_kept}
+        return self.charge_options(layer, sample - 1)
+
+    def evaluation_windows(self):
+        # cycles in which each evaluation can have taken M, D and O
+        ahead_settled = -1
+        for layer in self.trace.layers:
+            layer.evaluations.sort(key=lambda item: item[0])
+            layer.windows = []
+            last_eval = -1
+            for time, kind, _, _ in layer.evaluations:
+                logged = kind != "admit"
+                upper = time if logged else time - 1
+                lower = max(time - EVAL_WINDOW - (LOG_DELAY if logged else 0),
+                            layer.record_time if layer.record_time is not None else -1,
+                            ahead_settled + 1, last_eval + 1)
+                layer.windows.append((lower, upper))
+                last_eval = time
+            settled = layer.settled()
+            if settled is not None:
+                ahead_settled = max(ahead_settled, settled)
+
+    def check_charges(self):
+        t = self.trace
+        matched = set()
+        for layer in t.layers:
+            layer.charge_seen = None
+            if layer.admit_time is None:
+                continue
+            found = None
+            for k, (time, desc, value) in enumerate(t.charges):
+                distance = abs(time - layer.admit_time)
+                if k in matched or desc != layer.desc or distance > CHARGE_REACH:
+                    continue
+                if found is None or distance < abs(t.charges[found][0] - layer.admit_time):
+                    found = k
+            number = next(n for n, item in enumerate(layer.evaluations) if item[1] == "admit")
+            lower, upper = layer.windows[number]
+            options = set()
+            for sample in range(lower, upper + 1):
+                options |= self.charge_options(layer, sample - 1)
+            if found is None:
+                if self.kept_rule and not (t.cut and layer.admit_time + CHARGE_REACH >= t.done):
+                    self.report.fail("charge", "no charge for %s admitted in cycle %d" %
+                                     (layer.name(), layer.admit_time))
+                if options == {True}:
+                    layer.charged = layer.kept
+                    layer.charge_kept = True
+            else:
+                matched.add(found)
+                time, _, value = t.charges[found]
+                layer.charge_seen = time
+                if value == layer.kept and True in options:
+                    layer.charge_kept = True
+                elif value != layer.bias or False not in options:
+                    self.report.fail("charge rule", "%s charged %s in cycle %d, G %s, GK %s, the "
+                                     "rule allows %s over samples %d to %d" %
+                                     (layer.name(), value, time, layer.bias, layer.kept,
+                                      " or ".join("GK" if o else "G" for o in sorted(options)),
+                                      lower, upper))
+                    layer.charge_kept = value == layer.kept
+                layer.charged = value
+            if layer.charge_kept and layer.kept != layer.bias:
+                self.charges_kept += 1
+            layer.charged_real = layer.kept_real if layer.charge_kept else layer.bias_real
+        for k, (time, desc, _) in enumerate(t.charges):
+            if k not in matched and not (t.cut and time + CHARGE_REACH >= t.done):
+                self.report.fail("charge", "charge on descriptor %d in cycle %d with no admit bit" %
+                                 (desc, time))
 
     def check_admission(self):
         t = self.trace
@@ -727,38 +854,33 @@ class Checker:
                          if l.discard_range is not None and l.admit_time is not None]
         ahead_settled = -1
         for layer in t.layers:
-            layer.evaluations.sort(key=lambda item: item[0])
-            last_eval = -1
             defers = 0
             for number, (time, kind, mask, defer_field) in enumerate(layer.evaluations):
                 self.decisions += 1
                 logged = kind != "admit"
-                upper = time if logged else time - 1
-                lower = max(time - EVAL_WINDOW - (LOG_DELAY if logged else 0),
-                            layer.record_time if layer.record_time is not None else -1,
-                            ahead_settled + 1, last_eval + 1)
+                lower, upper = layer.windows[number]
                 where = "%s evaluation %d (%s in cycle %d)" % (layer.name(), number, kind, time)
                 if layer.record_time is None or lower > upper:
                     self.report.fail("admission order", "%s: no sample cycle fits (record %s, "
                                      "layers ahead settled %d)" % (where, layer.record_time,
                                                                    ahead_settled))
-                    last_eval = time
                     continue
                 outcomes = {}
                 outcomes_real = {}
                 closest = None
                 for sample, late in itertools.product(range(lower, upper + 1), (False, True)):
-                    exact = self.project(layer, sample, False, late)
-                    approx = self.project(layer, sample, True, late)
-                    for params in self.decision_params(sample):
-                        budget = params.budget
-                        over = sum(1 << s for s in STAGES if exact[s] > budget[s])
-                        outcomes.setdefault((over == 0, over), []).append(sample)
-                        fits = all(approx[s] <= budget[s] for s in STAGES)
-                        outcomes_real.setdefault(fits, []).append(sample)
-                        room = real.margin(approx, budget)
-                        if closest is None or abs(room) < abs(closest[0]):
-                            closest = (room, sample, exact, budget)
+                    for kept in self.sample_options(layer, sample, kind == "admit"):
+                        exact = self.project(layer, sample, False, late, kept)
+                        approx = self.project(layer, sample, True, late, kept)
+                        for params in self.decision_params(sample):
+                            budget = params.budget
+                            over = sum(1 << s for s in STAGES if exact[s] > budget[s])
+                            outcomes.setdefault((over == 0, over), []).append(sample)
+                            fits = all(approx[s] <= budget[s] for s in STAGES)
+                            outcomes_real.setdefault(fits, []).append(sample)
+                            room = real.margin(approx, budget)
+                            if closest is None or abs(room) < abs(closest[0]):
+                                closest = (room, sample, exact, budget)
                 seen = (kind == "admit", mask)
                 if kind == "admit" or not t.log_present:
                     matches = [key for key in outcomes if key[0] == seen[0]]
@@ -801,7 +923,6 @@ class Checker:
                     if kind == "abort" and defers < limit:
                         self.report.fail("defer count", "%s: abort after %d deferrals, DEFER_MAX "
                                          "%d" % (where, defers, limit))
-                last_eval = time
             settled = layer.settled()
             if settled is not None:
                 ahead_settled = max(ahead_settled, settled)
@@ -833,10 +954,11 @@ class Checker:
 
     def could_defer(self, layer, first, last):
         for sample, late in itertools.product(range(first, last + 1), (False, True)):
-            projected = self.project(layer, sample, False, late)
-            for params in self.decision_params(sample):
-                if any(projected[s] > params.budget[s] for s in STAGES):
-                    return True
+            for kept in self.charge_options(layer, sample - 1):
+                projected = self.project(layer, sample, False, late, kept)
+                for params in self.decision_params(sample):
+                    if any(projected[s] > params.budget[s] for s in STAGES):
+                        return True
         return False
 
     def check_reevaluation(self, layer, number, where):
@@ -878,6 +1000,7 @@ class Checker:
             self.report.fail("trace", "trace has no closing line")
             t.done = max([b[0] for b in t.beats] + [0]) + 1
         self.build_commits()
+        self.kept_rule = bool(t.options.get("kept"))
         t.build(self.estimate_at)
         for category, text in t.problems:
             self.report.fail(category, text)
@@ -886,8 +1009,10 @@ class Checker:
         self.rounding()
         self.map_events()
         self.check_thermal()
-        self.build_timelines()
         self.collect_log()
+        self.evaluation_windows()
+        self.check_charges()
+        self.build_timelines()
         self.check_admission()
         self.check_invariant()
 
@@ -910,6 +1035,9 @@ class Checker:
                sum(1 for l in t.layers if l.state == "cut")))
         print("E against float: " + self.dev_energy.text())
         print("G against float: " + self.dev_bias.text())
+        if self.kept_rule:
+            print("GK against float: " + self.dev_kept.text())
+            print("admissions charged GK below G: %d" % self.charges_kept)
         print("LIFETIME against float: " + self.dev_lifetime.text())
         print("H1 against float: " + self.dev_h1.text())
         print("H2 against float: " + self.dev_h2.text())

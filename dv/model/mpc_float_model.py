@@ -1,6 +1,6 @@
 import numpy as np
 
-from mpc_word_model import FULL_SCALE, NUM_STAGES, bias_span, class_counts, magnitude
+from mpc_word_model import FULL_SCALE, NUM_STAGES, bias_span, class_counts, kept_spans, magnitude
 
 FRACTION = 2.0**-32
 BIAS_UNIT = 2.0**-8
@@ -28,6 +28,16 @@ def layer_bias(channels, length, lead, bias):
     span = bias_span(counts, length, lead)
     power = np.asarray(bias, dtype=np.float64) @ np.asarray(counts, dtype=np.float64)
     return np.minimum(power * span * BIAS_UNIT, FULL_SCALE)
+
+
+def layer_kept(channels, length, lead, bias, previous):
+    if not channels:
+        return np.zeros(NUM_STAGES)
+    kept, fresh, kept_span, fresh_span = kept_spans(channels, length, lead, previous)
+    table = np.asarray(bias, dtype=np.float64)
+    power = (table @ np.asarray(kept, dtype=np.float64) * kept_span
+             + table @ np.asarray(fresh, dtype=np.float64) * fresh_span)
+    return np.minimum(power * BIAS_UNIT, FULL_SCALE)
 
 
 def window_bias(awake, bias):

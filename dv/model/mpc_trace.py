@@ -76,6 +76,7 @@ class Layer:
         self.commit = 0
         self.params = None
         self.record = None
+        self.record_kept = None
         self.record_time = None
         self.start = None
         self.end = None
@@ -120,6 +121,7 @@ class Trace:
         self.writes = []
         self.irqs = []
         self.records = []
+        self.charges = []
         self.starts = []
         self.ends = []
         self.deposits = []
@@ -152,6 +154,7 @@ class Trace:
             "apb": self.read_apb,
             "irq": self.read_irq,
             "rec": self.read_record,
+            "charge": self.read_charge,
             "start": self.read_start,
             "end": self.read_end,
             "dep": self.read_deposit,
@@ -211,9 +214,17 @@ class Trace:
     def read_irq(self, f):
         self.irqs.append(int(f[0]))
 
+    # the kept estimate and the reach follow in builds that charge by the rule
     def read_record(self, f):
+        kept = None
+        if len(f) > 6:
+            kept = (self.stages("est_rec_kept", f[5]), int(f[6]))
         self.records.append((int(f[0]), int(f[1]), int(f[2], 16),
-                             self.stages("est_rec_pulse", f[3]), self.stages("est_rec_bias", f[4])))
+                             self.stages("est_rec_pulse", f[3]), self.stages("est_rec_bias", f[4]),
+                             kept))
+
+    def read_charge(self, f):
+        self.charges.append((int(f[0]), int(f[1]), self.stages("adm_charge_bias", f[2])))
 
     def read_start(self, f):
         self.starts.append((int(f[0]), int(f[1])))
@@ -381,13 +392,14 @@ class Trace:
         layer.commit, layer.params = self.estimate_at(time)
         if self.record_next < len(self.records):
             # every layer that takes a descriptor owns the next record
-            rec_time, desc, tag, energy, bias = self.records[self.record_next]
+            rec_time, desc, tag, energy, bias, kept = self.records[self.record_next]
             if tag != layer.tag or rec_time < time:
                 self.problem("record", "record of tag %d in cycle %d, expected %s opened in "
                              "cycle %d" % (tag, rec_time, layer.name(), time))
             elif desc != layer.desc:
                 self.problem("record", "record of %s on descriptor %d" % (layer.name(), desc))
             layer.record = (energy, bias)
+            layer.record_kept = kept
             layer.record_time = rec_time
             self.record_next += 1
         self.layers.append(layer)
@@ -428,7 +440,7 @@ class Trace:
         if self.open is None and kind == KIND_LAYER and self.in_shot:
             if self.record_next >= len(self.records):
                 return False
-            rec_time, _, tag, _, _ = self.records[self.record_next]
+            rec_time, _, tag = self.records[self.record_next][:3]
             return tag == (data >> 16) & 0xFFFF and rec_time >= time
         return True
 

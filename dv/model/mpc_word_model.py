@@ -71,11 +71,43 @@ def class_counts(channels):
 
 # planning slack of the wake rule (8) and the gating delay after the layer ends (2)
 SPAN_MARGIN = 10
+# a previous layer shorter than this keeps none of the layer's generators
+KEEP_LENGTH = 24
+KEEP_SLACK = 24
+
+
+def wake_window(count):
+    return 32 * ((count + 3) // 4) + 32
 
 
 def bias_span(counts, length, lead):
-    used = sum(counts)
-    return length + lead + 32 * ((used + 3) // 4) + 32 + SPAN_MARGIN
+    return length + lead + wake_window(sum(counts)) + SPAN_MARGIN
+
+
+# previous is None for the first layer after a reset, else the channels and length of the
+# layer closed just before
+def kept_counts(channels, previous):
+    kept = [0] * NUM_CLASSES
+    if previous is not None:
+        earlier, earlier_length = previous
+        if earlier_length >= KEEP_LENGTH:
+            kept = class_counts(set(channels) & set(earlier))
+    fresh = [n - k for n, k in zip(class_counts(channels), kept)]
+    return kept, fresh
+
+
+def layer_reach(channels, lead, previous):
+    _, fresh = kept_counts(channels, previous)
+    return lead + wake_window(sum(fresh)) + KEEP_SLACK
+
+
+def kept_spans(channels, length, lead, previous):
+    kept, fresh = kept_counts(channels, previous)
+    window = wake_window(sum(fresh))
+    fresh_span = length + lead + window + SPAN_MARGIN
+    earlier_length = previous[1] if previous is not None else 0
+    gap = min(max(lead + window + KEEP_SLACK - earlier_length, 0), lead + window)
+    return kept, fresh, length + SPAN_MARGIN + gap, fresh_span
 
 
 def ceil_shift(value, shift):
@@ -96,6 +128,23 @@ def layer_bias(channels, length, lead, bias):
             result.append(0)
         else:
             result.append(saturate(ceil_shift(power * span, BIAS_FRACTION) + windows))
+    return result
+
+
+def layer_kept(channels, length, lead, bias, previous):
+    if not channels:
+        return [0] * NUM_STAGES
+    kept, fresh, kept_span, fresh_span = kept_spans(channels, length, lead, previous)
+    windows = fresh_span // WINDOW + 2
+    result = []
+    for stage in range(NUM_STAGES):
+        kept_power = sum(kept[k] * bias[stage][k] for k in range(NUM_CLASSES))
+        fresh_power = sum(fresh[k] * bias[stage][k] for k in range(NUM_CLASSES))
+        if kept_power + fresh_power == 0:
+            result.append(0)
+        else:
+            total = kept_power * kept_span + fresh_power * fresh_span
+            result.append(saturate(ceil_shift(total, BIAS_FRACTION) + windows))
     return result
 
 

@@ -141,6 +141,128 @@ def test_layer_bias_covers_window_rounding():
     assert short > 0
 
 
+def test_layer_kept_hand_worked():
+    bias = [[256, 512, 768]] * 4
+    channels = [0, 1, 40, 60]
+    full = word.layer_bias(channels, 50, 64, bias)
+    assert full == [1316 + 2 + 2] * 4
+
+    # nothing shared, or no previous layer: V is W and GK is G
+    for previous in (None, ([5, 6, 33], 100)):
+        assert word.layer_kept(channels, 50, 64, bias, previous) == full
+        assert word.layer_reach(channels, 64, previous) == 64 + 64 + 24
+
+    # all shared: V = 32, BK = 60 + (120 - 100), BW = 156
+    previous = ([0, 1, 40, 60, 7], 100)
+    assert word.kept_counts(channels, previous) == ([2, 1, 1], [0, 0, 0])
+    assert word.layer_kept(channels, 50, 64, bias, previous) == [560 + 2 + 2] * 4
+    assert word.layer_reach(channels, 64, previous) == 120
+
+    # one XY and the readout channel shared: V = 64, BK = 60 + 122, BW = 188
+    previous = ([1, 60], 30)
+    assert word.kept_counts(channels, previous) == ([1, 0, 1], [1, 1, 0])
+    assert word.layer_kept(channels, 50, 64, bias, previous) == [
+        (1024 * 182 + 768 * 188) // 256 + 2 + 2] * 4
+    assert word.layer_reach(channels, 64, previous) == 152
+
+
+def test_layer_kept_previous_length():
+    bias = [[256, 512, 768]] * 4
+    channels = [0, 1, 40, 60]
+    full = word.layer_bias(channels, 50, 64, bias)
+    assert word.layer_kept(channels, 50, 64, bias, (channels, 23)) == full
+    assert word.layer_reach(channels, 64, (channels, 23)) == 152
+    assert word.layer_kept(channels, 50, 64, bias, (channels, 24)) == [1792 * 156 // 256 + 4] * 4
+    assert word.layer_reach(channels, 64, (channels, 24)) == 120
+    # a previous layer that outlasts the reach leaves no start gap
+    assert word.layer_kept(channels, 50, 64, bias, (channels, 1000)) == [1792 * 60 // 256 + 4] * 4
+
+
+def test_layer_kept_large_lead():
+    bias = [[256, 512, 768]] * 4
+    channels = [0, 1, 40, 60]
+    kept = word.layer_kept(channels, 50, 60000, bias, (channels, 100))
+    kept_span = 50 + 10 + 60000 + 32 + 24 - 100
+    fresh_span = 50 + 60000 + 32 + 10
+    assert kept == [-(-1792 * kept_span // 256) + fresh_span // 64 + 2] * 4
+    assert word.layer_reach(channels, 60000, (channels, 100)) == 60056
+    assert kept[0] < word.layer_bias(channels, 50, 60000, bias)[0]
+    floating = real.layer_kept(channels, 50, 60000, bias, (channels, 100))
+    assert abs(floating[0] - 1792 * kept_span / 256) < 1e-6
+
+
+def test_layer_kept_zero_and_saturation():
+    previous = (list(range(64)), 500)
+    assert word.layer_kept([], 50, 64, [[256] * 3] * 4, previous) == [0] * 4
+    # a stage whose biases are zero for the layer's classes, kept or not
+    bias = [[0, 0, 0], [0, 256, 0], [256, 0, 0], [0, 0, 0]]
+    kept = word.layer_kept([2, 3], 50, 64, bias, ([2, 3], 500))
+    assert kept[0] == 0 and kept[1] == 0 and kept[2] > 0 and kept[3] == 0
+    huge = [[1 << 40] * 3] * 4
+    assert word.layer_kept(list(range(64)), 65535, 65535, huge, previous) == [FULL] * 4
+
+
+def test_layer_kept_never_above_full():
+    rng = random.Random(7)
+    equal = 0
+    for _ in range(20000):
+        channels = rng.sample(range(64), rng.randrange(0, 17))
+        earlier = rng.sample(range(64), rng.randrange(0, 17))
+        if rng.random() < 0.5:
+            earlier += rng.sample(channels, rng.randrange(0, len(channels) + 1))
+        previous = None if rng.random() < 0.05 else (earlier, rng.randrange(1, 400))
+        bias = [[rng.randrange(1 << 16) for _ in range(3)] for _ in range(4)]
+        length = rng.randrange(1, 1 << 16)
+        lead = rng.choice([0, 64, rng.randrange(1 << 16)])
+        full = word.layer_bias(channels, length, lead, bias)
+        kept = word.layer_kept(channels, length, lead, bias, previous)
+        assert all(k <= f for k, f in zip(kept, full)), (channels, previous, length, lead)
+        shared, _ = word.kept_counts(channels, previous)
+        if sum(shared) == 0:
+            assert kept == full
+            equal += 1
+    assert equal > 0
+
+
+def test_layer_kept_covers_window_rounding():
+    # kept generators awake for BK cycles inside the BW cycles of the others, from any phase,
+    # never deposit more than GK, and the estimate without the per-window LSB falls short
+    rng = random.Random(8)
+    short = 0
+    for _ in range(4000):
+        channels = rng.sample(range(64), rng.randrange(1, 9))
+        earlier = rng.sample(channels, rng.randrange(1, len(channels) + 1))
+        earlier += rng.sample(range(64), rng.randrange(0, 4))
+        previous = (earlier, rng.randrange(24, 400))
+        bias = [[rng.randrange(1 << 16) for _ in range(3)] for _ in range(4)]
+        if rng.random() < 0.5:
+            bias = [[rng.randrange(1, 4) * 85 for _ in range(3)] for _ in range(4)]
+        length = rng.randrange(1, 300)
+        lead = rng.randrange(0, 200)
+        kept, fresh, kept_span, fresh_span = word.kept_spans(channels, length, lead, previous)
+        estimate = word.layer_kept(channels, length, lead, bias, previous)
+        phase = rng.randrange(64)
+        kept_from = phase + rng.randrange(fresh_span - kept_span + 1)
+        awake = {}
+        for cycle in range(phase, phase + fresh_span):
+            counts = list(fresh)
+            if kept_from <= cycle < kept_from + kept_span:
+                counts = [a + b for a, b in zip(counts, kept)]
+            held = awake.setdefault(cycle // 64, [0] * 3)
+            awake[cycle // 64] = [a + b for a, b in zip(held, counts)]
+        deposited = [0] * 4
+        for counts in awake.values():
+            for s, value in enumerate(word.window_bias(counts, bias)):
+                deposited[s] += value
+        for s in range(4):
+            assert deposited[s] <= estimate[s], (channels, previous, length, lead, phase, s)
+            power = (sum(kept[k] * bias[s][k] for k in range(3)) * kept_span +
+                     sum(fresh[k] * bias[s][k] for k in range(3)) * fresh_span)
+            if deposited[s] > word.rne(power, 8):
+                short += 1
+    assert short > 0
+
+
 def test_window_bias_ties():
     bias = [[1, 0, 0], [3, 0, 0], [128, 0, 0], [384, 0, 0]]
     assert word.window_bias([128, 0, 0], bias) == [0, 2, 64, 192]
@@ -346,7 +468,8 @@ class SyntheticTrace:
         self.lines = ["test synthetic", "cap 7"]
         for name, width in (("est_rec_pulse", 192), ("est_rec_bias", 192), ("adm_dep_pulse", 192),
                             ("thm_bias_dep", 192), ("thm_model", 192), ("thm_h1", 192),
-                            ("thm_h2", 192), ("thm_trim", 196), ("thm_pend", 192)):
+                            ("thm_h2", 192), ("thm_trim", 196), ("thm_pend", 192),
+                            ("est_rec_kept", 192), ("adm_charge_bias", 192)):
             self.lines.append("width %s %d" % (name, width))
         self.windows = windows
         self.bias = {}
@@ -374,8 +497,14 @@ class SyntheticTrace:
     def beat(self, time, data, last=0):
         self.add("beat %d %016x %d" % (time, data, last))
 
-    def record(self, time, desc, tag, energy, bias):
-        self.add("rec %d %d %x %s %s" % (time, desc, tag, self.stages(energy), self.stages(bias)))
+    def record(self, time, desc, tag, energy, bias, kept=None, reach=None):
+        line = "rec %d %d %x %s %s" % (time, desc, tag, self.stages(energy), self.stages(bias))
+        if kept is not None:
+            line += " %s %d" % (self.stages(kept), reach)
+        self.add(line)
+
+    def charge(self, time, desc, bias):
+        self.add("charge %d %d %s" % (time, desc, self.stages(bias)))
 
     def log(self, stamp, shot, tag, kind, mask=0, defers=0, cause=0):
         self.logs.append(stamp | shot << 48 | tag << 64 | kind << 80 | mask << 84 | cause << 88 |
@@ -878,6 +1007,71 @@ def test_checker_reset():
     assert len(trace.checkers[1].trace.layers) == 1
     report = reset_trace(kept_coef=True).check(100)
     assert sorted(report.counts) == ["energy exact", "rounding bound"], report.counts
+
+
+def kept_trace(first_length=400, second_charge="kept", kept_error=0, reach_error=0):
+    # tag 2 shares channels 0 and 1 with tag 1, which runs from cycle 40, and the budget holds
+    # exactly E + G of tag 1 and E + GK of tag 2
+    trace = SyntheticTrace(2)
+    trace.add("option kept 1")
+    for stage in range(4):
+        trace.write(1 + stage, stage_address(stage, OFS_BIAS), 256)
+    params = Params()
+    params.coef = [[1] + [0] * 63 for _ in range(4)]
+    params.bias = [[256, 0, 0]] * 4
+    first = [(0, 256, 1), (1, 256, 1)]
+    second = [(0, 256, 1), (1, 256, 1), (2, 256, 1)]
+    first_energy = word.layer_energy(first, params.coef, params.shift)
+    second_energy = word.layer_energy(second, params.coef, params.shift)
+    first_bias = word.layer_bias([0, 1], first_length, 64, params.bias)
+    second_bias = word.layer_bias([0, 1, 2], 30, 64, params.bias)
+    previous = ([0, 1], first_length)
+    second_kept = word.layer_kept([0, 1, 2], 30, 64, params.bias, previous)
+    reach = word.layer_reach([0, 1, 2], 64, previous)
+    budget = [first_energy[s] + first_bias[s] + second_energy[s] + second_kept[s] for s in range(4)]
+    energy_setup(trace, budget=budget[0], at=5)
+    beats(trace, [
+        (21, SHOT | 1, 0),
+        (22, header(1, first_length), 0),
+        (23, pulse(0), 0),
+        (24, pulse(1, channel=1), 1),
+        (45, header(2, 30), 0),
+        (46, pulse(0), 0),
+        (47, pulse(1, channel=1), 0),
+        (48, pulse(2, channel=2), 1),
+    ])
+    trace.record(28, 0, 1, first_energy, first_bias, first_bias,
+                 word.layer_reach([0, 1], 64, None))
+    trace.add("admit 32 1")
+    trace.charge(31, 0, first_bias)
+    trace.add("start 40 0")
+    trace.record(52, 1, 2, second_energy, second_bias,
+                 [v + kept_error for v in second_kept], reach + reach_error)
+    trace.add("admit 58 2")
+    trace.charge(57, 1, second_kept if second_charge == "kept" else second_bias)
+    return trace, second_bias, second_kept
+
+
+def test_checker_kept_charge():
+    trace, full, kept = kept_trace()
+    assert kept[0] < full[0]
+    report = trace.check(120)
+    assert report.total() == 0, report.failures
+    assert trace.checkers[0].charges_kept == 1
+    # G where the rule asks for GK, and over the budget with it
+    trace, _, _ = kept_trace(second_charge="full")
+    report = trace.check(120)
+    assert sorted(report.counts) == ["admission against float", "admission exact",
+                                     "charge rule"], report.counts
+    # tag 1 ends 85 cycles after the evaluation, short of the reach of 152, so G is due
+    trace, full, kept = kept_trace(first_length=100)
+    assert kept[0] < full[0]
+    report = trace.check(120)
+    assert "charge rule" in report.counts, report.counts
+    report = kept_trace(kept_error=1)[0].check(120)
+    assert list(report.counts) == ["kept exact"], report.counts
+    report = kept_trace(reach_error=-1)[0].check(120)
+    assert list(report.counts) == ["reach exact"], report.counts
 
 
 def test_checker_reevaluation_publish():

@@ -6,6 +6,10 @@ package mpc_ref_pkg;
   // cycles after an abort in which the intake may still take beats of the aborted shot
   localparam int ABORT_REACH = 8;
 
+  // kept estimate: shortest previous layer that keeps generators, and the margin of the reach
+  localparam int KEEP_LENGTH = 24;
+  localparam int KEEP_SLACK = 24;
+
   typedef struct packed {
     logic [5:0]  channel;
     logic [7:0]  wave;
@@ -52,6 +56,8 @@ package mpc_ref_pkg;
     logic [15:0]  tag;
     logic [191:0] pulse;
     logic [191:0] bias;
+    logic [191:0] kept;
+    int           reach;
   } record_t;
 
   typedef struct {
@@ -67,6 +73,9 @@ package mpc_ref_pkg;
     longint           close_cycle;
     logic [3:0][47:0] energy;
     logic [3:0][47:0] bias;
+    logic [3:0][47:0] kept;
+    int               reach;
+    logic [3:0][47:0] charged;
     logic [63:0]      channels;
     int               settings;
     int               record;
@@ -117,6 +126,12 @@ package mpc_ref_pkg;
 
   // descriptors taken before this epoch, since the last reset
   int          desc_base = 0;
+
+  // the last layer of the epoch before, which stays the previous layer when no reset came between
+  bit          prior_valid = 1'b0;
+  logic [63:0] prior_channels;
+  logic [15:0] prior_length;
+  longint      prior_cycle;
 
   // intake state
   bit          in_shot;
@@ -231,6 +246,81 @@ package mpc_ref_pkg;
     return sat48(ceil_shift(power * span, BIAS_FRAC) + span / WINDOW + 2);
   endfunction
 
+  function automatic logic [127:0] wake_window(input int count);
+    return 128'(32 * ((count + 3) / 4) + 32);
+  endfunction
+
+  // channels and length of the layer closed before layer index, if any
+  function automatic bit previous_layer(input int index, output logic [63:0] channels,
+                                        output logic [15:0] length);
+    channels = '0;
+    length = '0;
+    if (index > 0) begin
+      channels = layers[index-1].channels;
+      length = layers[index-1].length;
+      return 1'b1;
+    end
+    if (!prior_valid) return 1'b0;
+    channels = prior_channels;
+    length = prior_length;
+    return 1'b1;
+  endfunction
+
+  // generators per class that the previous layer also uses, and the others
+  function automatic void kept_counts(input ref_layer_t layer, input int index,
+                                      output int kept[3], output int fresh[3]);
+    logic [63:0] earlier;
+    logic [15:0] earlier_length;
+    bit keeps;
+    keeps = previous_layer(index, earlier, earlier_length) && earlier_length >= KEEP_LENGTH;
+    kept = '{0, 0, 0};
+    fresh = '{0, 0, 0};
+    for (int c = 0; c < 64; c++) begin
+      if (!layer.channels[c]) continue;
+      if (keeps && earlier[c]) kept[class_of(c)]++;
+      else fresh[class_of(c)]++;
+    end
+  endfunction
+
+  function automatic int layer_reach(input ref_layer_t layer, input int index);
+    int kept[3];
+    int fresh[3];
+    kept_counts(layer, index, kept, fresh);
+    return int'(committed[layer.settings].lead) + int'(wake_window(fresh[0] + fresh[1] + fresh[2])) +
+        KEEP_SLACK;
+  endfunction
+
+  function automatic logic [47:0] layer_kept(input int stage, input ref_layer_t layer,
+                                             input int index);
+    int kept[3];
+    int fresh[3];
+    logic [63:0] earlier;
+    logic [15:0] earlier_length;
+    logic [127:0] wake;
+    logic [127:0] gap;
+    logic [127:0] kept_span;
+    logic [127:0] fresh_span;
+    logic [127:0] kept_power;
+    logic [127:0] fresh_power;
+    if (layer.channels == '0) return '0;
+    kept_counts(layer, index, kept, fresh);
+    void'(previous_layer(index, earlier, earlier_length));
+    wake = 128'(committed[layer.settings].lead) + wake_window(fresh[0] + fresh[1] + fresh[2]);
+    gap = wake + KEEP_SLACK > 128'(earlier_length) ? wake + KEEP_SLACK - 128'(earlier_length) : 0;
+    if (gap > wake) gap = wake;
+    kept_span = 128'(layer.length) + 128'(10) + gap;
+    fresh_span = 128'(layer.length) + wake + 128'(10);
+    kept_power = 0;
+    fresh_power = 0;
+    for (int k = 0; k < 3; k++) begin
+      kept_power += 128'(kept[k]) * 128'(committed[layer.settings].bias_power[stage][k]);
+      fresh_power += 128'(fresh[k]) * 128'(committed[layer.settings].bias_power[stage][k]);
+    end
+    if (kept_power + fresh_power == 0) return '0;
+    return sat48(ceil_shift(kept_power * kept_span + fresh_power * fresh_span, BIAS_FRAC) +
+                 fresh_span / WINDOW + 2);
+  endfunction
+
   // settings
 
   function automatic void commit_request(input longint cycle);
@@ -254,6 +344,7 @@ package mpc_ref_pkg;
     committed_cycle.delete();
     commit_request(-1);
     desc_base = 0;
+    prior_valid = 1'b0;
   endfunction
 
   // a header takes the estimate group committed before it, because the intake holds every
@@ -297,7 +388,14 @@ package mpc_ref_pkg;
 
   // replay
 
-  function automatic void reset_stream();
+  // a replay of the same epoch keeps the prior layer it had
+  function automatic void reset_stream(input bit new_epoch = 1'b1);
+    if (new_epoch && layers.size() > 0) begin
+      prior_valid = 1'b1;
+      prior_channels = layers[layers.size()-1].channels;
+      prior_length = layers[layers.size()-1].length;
+      prior_cycle = layers[layers.size()-1].header_cycle;
+    end
     pulses.delete();
     layers.delete();
     format_errors.delete();
@@ -320,6 +418,10 @@ package mpc_ref_pkg;
     record_next = 0;
   endfunction
 
+  function automatic void forget_prior_before(input longint reset_end);
+    if (prior_valid && prior_cycle < reset_end) prior_valid = 1'b0;
+  endfunction
+
   function automatic void mismatch(input string text);
     mismatches.push_back(text);
   endfunction
@@ -335,7 +437,11 @@ package mpc_ref_pkg;
     layer = layers[open_layer];
     layer.state = state;
     layer.close_cycle = cycle;
-    for (int s = 0; s < 4; s++) layer.bias[s] = layer_bias(s, layer);
+    for (int s = 0; s < 4; s++) begin
+      layer.bias[s] = layer_bias(s, layer);
+      layer.kept[s] = layer_kept(s, layer, open_layer);
+    end
+    layer.reach = layer_reach(layer, open_layer);
     layers[open_layer] = layer;
     if (state == LAYER_FORMAT) set_fate(open_layer, FATE_FORMAT, cycle);
     layer_open = 1'b0;
@@ -367,6 +473,9 @@ package mpc_ref_pkg;
     layer.close_cycle = -1;
     layer.energy = '0;
     layer.bias = '0;
+    layer.kept = '0;
+    layer.reach = 0;
+    layer.charged = '0;
     layer.channels = '0;
     layer.settings = settings_at(cycle);
     layer.record = -1;
@@ -601,6 +710,26 @@ package mpc_ref_pkg;
       lane++;
     end
     return lane;
+  endfunction
+
+  // The charge rule as it can have read the previous layer in one cycle, from the decision bits as
+  // they show. Bit 1 allows GK and bit 0 allows G; a discard between its cause and its bit allows
+  // both. A previous layer of an earlier epoch has ended.
+  function automatic logic [1:0] charge_options(input int index, input longint cycle);
+    ref_layer_t earlier;
+    longint discard_seen;
+    bit may_keep;
+    if (index == 0) return 2'b01;
+    earlier = layers[index-1];
+    if (earlier.admit_cycle < 0 || earlier.admit_cycle > cycle) return 2'b01;
+    discard_seen = earlier.discard_cycle;
+    if (discard_seen >= 0 && discard_seen <= cycle) return 2'b01;
+    if (earlier.start_cycle < 0 || earlier.start_cycle > cycle) may_keep = 1'b1;
+    else if (earlier.end_cycle >= 0 && earlier.end_cycle < cycle) may_keep = 1'b0;
+    else may_keep = earlier.start_cycle + longint'(earlier.length) - cycle >=
+        longint'(layers[index].reach);
+    if (earlier.fate != FATE_NONE && earlier.fate_cycle <= cycle) return may_keep ? 2'b11 : 2'b01;
+    return may_keep ? 2'b10 : 2'b01;
   endfunction
 
   // a layer that is neither discarded nor malformed must play

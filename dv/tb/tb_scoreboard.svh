@@ -14,10 +14,17 @@ typedef struct {
   logic [15:0] tag;
 } layer_name_t;
 
+typedef struct {
+  longint       cycle;
+  int           desc;
+  logic [191:0] bias;
+} charge_seen_t;
+
 record_t        records_seen[$];
 playback_seen_t starts_seen[$];
 playback_seen_t ends_seen[$];
 decision_seen_t decisions_seen[$];
+charge_seen_t   charges_seen[$];
 longint         flush_cycles[$];
 longint         drive_fall_cycles[$];
 longint         drive_rise_cycles[$];
@@ -46,6 +53,13 @@ int             trips_seen;
 
 // stop to drive fall
 localparam int TRIP_REACH = 4;
+
+// An admit bit rises within 8 cycles of the first cycle of its evaluation, which takes M, D and
+// O no later than the cycle before the bit, so the charge rule is read in one of the cycles from
+// the bit minus 9 to the bit minus 2, and the charge is matched to an admit bit this close.
+localparam int CHARGE_EARLIEST = 9;
+localparam int CHARGE_LATEST = 2;
+localparam int CHARGE_REACH = 8;
 
 logic [7:0] admit_prev = '0;
 logic [7:0] discard_prev = '0;
@@ -87,8 +101,12 @@ always @(posedge clk) begin
       item.tag = u_dut.est_rec_tag;
       item.pulse = u_dut.est_rec_pulse;
       item.bias = u_dut.est_rec_bias;
+      item.kept = u_dut.est_rec_kept;
+      item.reach = int'(u_dut.est_rec_reach);
       records_seen.push_back(item);
     end
+    if (u_dut.adm_charge_valid === 1'b1)
+      charges_seen.push_back('{cycle, int'(u_dut.adm_charge_desc), 192'(u_dut.adm_charge_bias)});
     if (u_dut.pb_start_valid === 1'b1) starts_seen.push_back('{cycle, int'(u_dut.pb_start_desc)});
     if (u_dut.pb_end_valid === 1'b1) ends_seen.push_back('{cycle, int'(u_dut.pb_end_desc)});
   end
@@ -109,6 +127,7 @@ task automatic clear_scoreboard();
   starts_seen.delete();
   ends_seen.delete();
   decisions_seen.delete();
+  charges_seen.delete();
   flush_cycles.delete();
   drive_fall_cycles.delete();
   drive_rise_cycles.delete();
@@ -384,6 +403,7 @@ task automatic replay_admit(input decision_seen_t item);
   if (!ahead_decided(layer, item.cycle))
     fail($sformatf("layer %s admitted ahead of an undecided layer", layer_name(layer)));
   mpc_ref_pkg::layers[layer].admit_cycle = item.cycle;
+  mpc_ref_pkg::layers[layer].charged = mpc_ref_pkg::layers[layer].bias;
 endtask
 
 task automatic replay_discard(input decision_seen_t item);
@@ -483,7 +503,8 @@ task automatic replay(input longint cut);
   foreach (log_entries[e])
     if (entry_kind(log_entries[e]) == LOG_KIND_ABORT && entry_cause(log_entries[e]) == CAUSE_BUDGET)
       logged.push_back(log_entries[e]);
-  mpc_ref_pkg::reset_stream();
+  mpc_ref_pkg::reset_stream(1'b0);
+  mpc_ref_pkg::forget_prior_before(longint'(reset_end_cycle));
   mpc_ref_pkg::records = records_seen;
   last_started = -1;
   last_end = -1;
@@ -710,6 +731,77 @@ task automatic check_log(input bit whole);
   if (trips != trips_seen) fail($sformatf("%0d trip entries for %0d trips", trips, trips_seen));
 endtask
 
+// each admitted layer's charge against the rule, read from its previous layer in the cycles
+// before the evaluation
+task automatic check_charges(input longint cut);
+  bit matched[];
+  matched = new[charges_seen.size()];
+  foreach (mpc_ref_pkg::layers[i]) begin
+    ref_layer_t item;
+    int desc;
+    int found;
+    longint nearest;
+    longint first;
+    longint last;
+    logic [1:0] options;
+    logic [191:0] charged;
+    item = mpc_ref_pkg::layers[i];
+    if (item.admit_cycle < 0) continue;
+    desc = (mpc_ref_pkg::desc_base + item.index) % 8;
+    found = -1;
+    nearest = CHARGE_REACH + 1;
+    foreach (charges_seen[k]) begin
+      longint distance;
+      if (matched[k] || charges_seen[k].desc != desc || charges_seen[k].cycle >= cut) continue;
+      distance = charges_seen[k].cycle - item.admit_cycle;
+      if (distance < 0) distance = -distance;
+      if (distance < nearest) begin
+        found = k;
+        nearest = distance;
+      end
+    end
+    if (found < 0) begin
+      if (item.admit_cycle + CHARGE_REACH < cut)
+        fail($sformatf("no charge for %s admitted in cycle %0d", layer_name(i), item.admit_cycle));
+      continue;
+    end
+    matched[found] = 1'b1;
+    charged = charges_seen[found].bias;
+    mpc_ref_pkg::layers[i].charged = charged;
+
+    // no evaluation takes M, D and O before the record or before the layers ahead are decided
+    first = item.admit_cycle - CHARGE_EARLIEST;
+    if (item.record >= 0 && mpc_ref_pkg::records[item.record].cycle - 1 > first)
+      first = mpc_ref_pkg::records[item.record].cycle - 1;
+    for (int j = 0; j < i; j++) if (decided_cycle(j) > first) first = decided_cycle(j);
+    last = item.admit_cycle - CHARGE_LATEST;
+    options = '0;
+    for (longint c = first; c <= last; c++) options |= mpc_ref_pkg::charge_options(i, c);
+    if (!((charged == 192'(item.kept) && options[1]) || (charged == 192'(item.bias) && options[0])))
+      fail($sformatf("%s charged 0x%h in cycle %0d, G 0x%h, GK 0x%h, the rule allows %s in cycles %0d to %0d",
+                     layer_name(i), charged, charges_seen[found].cycle, 192'(item.bias),
+                     192'(item.kept), options == 2'b11 ? "either" : options[1] ? "GK" : "G",
+                     first, last));
+  end
+  // a discard that wins over the admit in its cycle still leaves the charge in OB
+  foreach (charges_seen[k]) begin
+    bit discarded;
+    if (matched[k] || charges_seen[k].cycle + CHARGE_REACH >= cut) continue;
+    discarded = 1'b0;
+    foreach (mpc_ref_pkg::layers[i]) begin
+      longint distance;
+      if (mpc_ref_pkg::layers[i].admit_cycle >= 0 || mpc_ref_pkg::layers[i].discard_cycle < 0) continue;
+      if ((mpc_ref_pkg::desc_base + mpc_ref_pkg::layers[i].index) % 8 != charges_seen[k].desc) continue;
+      distance = charges_seen[k].cycle - mpc_ref_pkg::layers[i].discard_cycle;
+      if (distance < 0) distance = -distance;
+      if (distance <= CHARGE_REACH) discarded = 1'b1;
+    end
+    if (!discarded)
+      fail($sformatf("charge on descriptor %0d in cycle %0d with no admit or discard bit",
+                     charges_seen[k].desc, charges_seen[k].cycle));
+  end
+endtask
+
 // a flush names the shot of the last layer estimated before it
 task automatic check_flush_entry(input logic [127:0] entry, input longint flush);
   bit ok;
@@ -803,7 +895,11 @@ task automatic check_path(input longint cut = -1);
         check_value($sformatf("%s E[%0d]", layer_name(i), s), rec.pulse[48*s+:48], item.energy[s]);
         if (item.state == LAYER_CLOSED)
           check_value($sformatf("%s G[%0d]", layer_name(i), s), rec.bias[48*s+:48], item.bias[s]);
+        if (item.state == LAYER_CLOSED)
+          check_value($sformatf("%s GK[%0d]", layer_name(i), s), rec.kept[48*s+:48], item.kept[s]);
       end
+      if (item.state == LAYER_CLOSED)
+        check_value($sformatf("%s reach", layer_name(i)), rec.reach, item.reach);
     end
     if (item.start_cycle >= 0) begin
       longint last;
@@ -862,6 +958,7 @@ task automatic check_path(input longint cut = -1);
       fail($sformatf("shot %0d tag %0d not aborted", expected_budget_aborts[e].shot, expected_budget_aborts[e].tag));
   end
 
+  check_charges(cut);
   predict_underruns();
   if (log_present && log_lost == 0) check_log(whole);
   if (whole && check_counters) check_counters_now();

@@ -634,6 +634,72 @@ task automatic test_word_bias_running();
   word_check_counters(2, 0, 0);
 endtask
 
+// A layer that shares two generators with the long layer ahead is charged GK while that layer
+// has more than its reach still to run, and G once it is about to end. Without heat decay M + D
+// keeps what earlier steps deposited, and the budget adds to it the bias the running layer owes
+// and GK, exactly and one LSB under.
+task automatic test_word_kept_running();
+  word_pulse_t running[$];
+  word_pulse_t behind[$];
+  logic [47:0] budget[4];
+  int length;
+  int admits;
+  int started;
+  watchdog_limit = 2_000_000;
+  length = 3000;
+  word_begin("word_kept_running");
+  word_trace_option("invariant", 1);
+  for (int s = 0; s < 4; s++) begin
+    set_bias(s, 0, 16'd4096);
+    set_bias(s, 1, 16'd0);
+    set_bias(s, 2, 16'd0);
+    word_set_thermal(s, 32'd0, 32'd0);
+  end
+  reg_write(ADDR_DEFER_MAX, 32'd0);
+  for (int i = 0; i < 4; i++) running.push_back(word_pulse(i, 1000, 10, 0));
+  for (int i = 0; i < 4; i++) running.push_back(word_pulse(i, 1000, 10, length - 10));
+  for (int i = 0; i < 2; i++) behind.push_back(word_pulse(i, 1000, 5, 0));
+  behind.push_back(word_pulse(4, 1000, 5, 0));
+
+  // 16 energy units a cycle for each awake XY generator, G of 8548 and GK of 4452 behind
+  check_value("G behind the running layer", word_layer_bias(0, behind, 40), 48'd8548);
+  check_value("GK behind the running layer", word_layer_kept(0, behind, 40, running, length),
+              48'd4452);
+
+  for (int step = 0; step < 3; step++) begin
+    for (int s = 0; s < 4; s++) begin
+      budget[s] = mpc_ref_pkg::add48(word_layer_bias(s, running, length),
+                                     word_layer_kept(s, behind, 40, running, length));
+      budget[s] = mpc_ref_pkg::add48(budget[s],
+                                     word_stage(256'(u_dut.thm_model), $bits(u_dut.thm_model), s));
+      budget[s] = mpc_ref_pkg::add48(budget[s],
+                                     word_stage(256'(u_dut.thm_pend), $bits(u_dut.thm_pend), s));
+      if (step == 1) budget[s] = budget[s] - 48'd1;
+    end
+    word_set_budget(budget);
+    word_commit();
+    started = word_start_cycles.size();
+    push_shot(3 * step + 1);
+    word_push_layer(1, length, running);
+    while (word_start_cycles.size() == started) @(posedge clk);
+
+    // decided away from the cycles in which a bias_w is in D and not yet taken from O, with
+    // about 2000 cycles left to run, or under 150 at the last step
+    if (step < 2) wait_cycles(1000);
+    else wait_cycles(length - 150);
+    word_wait_phase(12);
+    admits = word_admit_cycles.size();
+    push_shot(3 * step + 2);
+    word_push_layer(1, 40, behind);
+    word_settle();
+    if (word_admit_cycles.size() - admits != (step == 0))
+      fail($sformatf("step %0d: layer behind %s", step,
+                     step == 0 ? "not admitted on GK" : "admitted over the budget"));
+  end
+  word_finish(100000);
+  word_check_counters(4, 0, 2);
+endtask
+
 // re-evaluation waits for COOLDOWN and for a new publish (R14)
 task automatic test_word_cooldown_publish();
   int channels[$];
@@ -1042,6 +1108,7 @@ bit    word_done = 1'b0;
 `MPC_WORD_TEST("word_trip_owed", test_word_trip_owed())
 `MPC_WORD_TEST("word_late_pulses", test_word_late_pulses())
 `MPC_WORD_TEST("word_bias_running", test_word_bias_running())
+`MPC_WORD_TEST("word_kept_running", test_word_kept_running())
 `MPC_WORD_TEST("word_cooldown_publish", test_word_cooldown_publish())
 `MPC_WORD_TEST("word_c1_seconds", test_word_c1_seconds())
 `MPC_WORD_TEST("word_bias_once", test_word_bias_once())

@@ -90,8 +90,10 @@ function automatic void word_sample();
   word_irq_prev = (irq === 1'b1);
 
   if (u_dut.est_rec_valid === 1'b1)
-    $fdisplay(word_fd, "rec %0d %0d %h %h %h", now, u_dut.est_rec_desc, u_dut.est_rec_tag,
-              u_dut.est_rec_pulse, u_dut.est_rec_bias);
+    $fdisplay(word_fd, "rec %0d %0d %h %h %h %h %0d", now, u_dut.est_rec_desc, u_dut.est_rec_tag,
+              u_dut.est_rec_pulse, u_dut.est_rec_bias, u_dut.est_rec_kept, u_dut.est_rec_reach);
+  if (u_dut.adm_charge_valid === 1'b1)
+    $fdisplay(word_fd, "charge %0d %0d %h", now, u_dut.adm_charge_desc, u_dut.adm_charge_bias);
   if (u_dut.pb_start_valid === 1'b1) begin
     $fdisplay(word_fd, "start %0d %0d", now, u_dut.pb_start_desc);
     word_start_cycles.push_back(now);
@@ -208,6 +210,9 @@ task automatic word_begin(input string name, input int rounding = 0);
   $fdisplay(word_fd, "width thm_h2 %0d", $bits(u_dut.thm_h2));
   $fdisplay(word_fd, "width thm_trim %0d", $bits(u_dut.thm_trim));
   $fdisplay(word_fd, "width thm_pend %0d", $bits(u_dut.thm_pend));
+  $fdisplay(word_fd, "option kept 1");
+  $fdisplay(word_fd, "width est_rec_kept %0d", $bits(u_dut.est_rec_kept));
+  $fdisplay(word_fd, "width adm_charge_bias %0d", $bits(u_dut.adm_charge_bias));
   start_log_drain(16);
 endtask
 
@@ -330,6 +335,50 @@ function automatic logic [47:0] word_layer_bias(input int stage, input word_puls
   for (int k = 0; k < 3; k++) power += 128'(count[k]) * 128'(mpc_ref_pkg::bias_power[stage][k]);
   if (power == 0) return '0;
   return mpc_ref_pkg::sat48(((power * span + 128'd255) >> 8) + span / 64 + 128'd2);
+endfunction
+
+// GK of a layer behind a previous layer of the stream with the given pulses and length
+function automatic logic [47:0] word_layer_kept(input int stage, input word_pulse_t pulses[$],
+                                                input int length, input word_pulse_t earlier[$],
+                                                input int earlier_length);
+  bit used[64];
+  bit shared[64];
+  int kept[3];
+  int fresh[3];
+  logic [127:0] wake;
+  logic [127:0] gap;
+  logic [127:0] kept_span;
+  logic [127:0] fresh_span;
+  logic [127:0] kept_power;
+  logic [127:0] fresh_power;
+  foreach (used[c]) begin
+    used[c] = 1'b0;
+    shared[c] = 1'b0;
+  end
+  foreach (pulses[i]) used[pulses[i].channel] = 1'b1;
+  if (earlier_length >= 24) foreach (earlier[i]) shared[earlier[i].channel] = 1'b1;
+  kept = '{0, 0, 0};
+  fresh = '{0, 0, 0};
+  foreach (used[c]) begin
+    if (used[c] && shared[c]) kept[mpc_ref_pkg::class_of(c)]++;
+    else if (used[c]) fresh[mpc_ref_pkg::class_of(c)]++;
+  end
+  if (kept[0] + kept[1] + kept[2] + fresh[0] + fresh[1] + fresh[2] == 0) return '0;
+
+  wake = 128'(mpc_ref_pkg::lead) + 128'(32 * ((fresh[0] + fresh[1] + fresh[2] + 3) / 4) + 32);
+  gap = wake + 24 > 128'(earlier_length) ? wake + 24 - 128'(earlier_length) : '0;
+  if (gap > wake) gap = wake;
+  kept_span = 128'(length) + 128'd10 + gap;
+  fresh_span = 128'(length) + wake + 128'd10;
+  kept_power = '0;
+  fresh_power = '0;
+  for (int k = 0; k < 3; k++) begin
+    kept_power += 128'(kept[k]) * 128'(mpc_ref_pkg::bias_power[stage][k]);
+    fresh_power += 128'(fresh[k]) * 128'(mpc_ref_pkg::bias_power[stage][k]);
+  end
+  if (kept_power + fresh_power == 0) return '0;
+  return mpc_ref_pkg::sat48(((kept_power * kept_span + fresh_power * fresh_span + 128'd255) >> 8) +
+                            fresh_span / 64 + 128'd2);
 endfunction
 
 // pulses [first, upto) of a layer, with the header when first is 0
