@@ -2,7 +2,7 @@
 +incdir+rtl/include
 +incdir+dv/tb
 +define+MPC_SVA_TRIM_ZERO=(mpc_top.thm_trim==0)
-+define+MPC_SVA_EST_COMMIT=mpc_top.reg_est_commit_req
++define+MPC_SVA_EST_CHANGE=(mpc_top.int_commit_go&&(mpc_top.reg_bias!=mpc_top.u_regs.reg_bias_shadow||mpc_top.reg_lead!=mpc_top.u_regs.reg_lead_shadow))
 -y rtl
 +libext+.v
 rtl/mpc_sync2.v
@@ -44,4 +44,5 @@ dv/tb/axis_source.sv
 dv/tb/gen_bank.sv
 dv/tb/thermal_plant.sv
 dv/tb/supply_monitor.sv
+dv/tb/charge_monitor.sv
 dv/tb/tb_top.sv

@@ -75,8 +75,10 @@ module tb_top;
   // the gate-level run puts the routed netlist in a shell with the same ports
 `ifdef MPC_GATE_LEVEL
   `define MPC_DUT mpc_gate_top
+  `define MPC_RTL u_dut.u_rtl
 `else
   `define MPC_DUT mpc_top
+  `define MPC_RTL u_dut
 `endif
 
   `MPC_DUT u_dut (
@@ -170,6 +172,39 @@ module tb_top;
       .overcurrent_async(overcurrent_async)
   );
 
+  charge_monitor u_charge (
+      .clk(clk),
+      .in_reset(in_reset),
+      .cycle(cycle),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pready(pready),
+      .pslverr(pslverr),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tlast(s_axis_tlast),
+      .gen_power_en(gen_power_en),
+      .est_rec_valid(u_dut.est_rec_valid),
+      .est_rec_desc(u_dut.est_rec_desc),
+      .est_rec_tag(u_dut.est_rec_tag),
+      .adm_admit(u_dut.adm_admit),
+      .adm_discard(u_dut.adm_discard),
+      .adm_charge_valid(u_dut.adm_charge_valid),
+      .adm_charge_desc(u_dut.adm_charge_desc),
+      .adm_charge_bias(u_dut.adm_charge_bias),
+      .pb_end_valid(u_dut.pb_end_valid),
+      .pb_end_desc(u_dut.pb_end_desc),
+      .pb_free_valid(`MPC_RTL.u_admission.u_sva.pb_free_valid),
+      .pb_free_desc(`MPC_RTL.u_admission.u_sva.pb_free_desc),
+      .trp_set(`MPC_RTL.u_trip.u_sva.trp_set),
+      .int_commit_go(`MPC_RTL.u_intake.u_sva.int_commit_go)
+  );
+
   `include "tb_util.svh"
   `include "tb_scoreboard.svh"
   `include "tests_path.svh"
@@ -177,6 +212,7 @@ module tb_top;
   `include "tests_cover.svh"
   `include "tests_collide.svh"
   `include "tests_collide2.svh"
+  `include "tests_sweep.svh"
   `include "tests_checks.svh"
   `include "tests_saturate.svh"
 
@@ -192,7 +228,7 @@ module tb_top;
     if (!found) run_word_test(test_name, found);
     if (!found) $fatal(1, "no test named %s", test_name);
 
-    errors += u_gen.errors + u_apb.errors;
+    errors += u_gen.errors + u_apb.errors + u_charge.errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

@@ -41,12 +41,12 @@ endfunction
 function automatic bit collide_counter_event(input logic [11:0] addr);
   case (addr)
     ADDR_CNT_ADMITTED:
-    return u_dut.u_admission.u_sva.adm_log_valid === 1'b1 && u_dut.u_admission.u_sva.adm_log_kind == LOG_KIND_ADMIT;
+    return `MPC_RTL.u_admission.u_sva.adm_log_valid === 1'b1 && `MPC_RTL.u_admission.u_sva.adm_log_kind == LOG_KIND_ADMIT;
     ADDR_CNT_ABORTED:
-    return u_dut.u_admission.u_sva.adm_abort_evt === 1'b1 || u_dut.u_regs.u_sva.reg_flush === 1'b1;
-    ADDR_CNT_UNDERRUN: return u_dut.u_playback.u_sva.pb_underrun_evt === 1'b1;
-    ADDR_CNT_FORMAT: return u_dut.u_intake.u_sva.int_format_evt === 1'b1;
-    ADDR_CNT_TRIP: return u_dut.u_trip.u_sva.trp_set === 1'b1;
+    return `MPC_RTL.u_admission.u_sva.adm_abort_evt === 1'b1 || `MPC_RTL.u_regs.u_sva.reg_flush === 1'b1;
+    ADDR_CNT_UNDERRUN: return `MPC_RTL.u_playback.u_sva.pb_underrun_evt === 1'b1;
+    ADDR_CNT_FORMAT: return `MPC_RTL.u_intake.u_sva.int_format_evt === 1'b1;
+    ADDR_CNT_TRIP: return `MPC_RTL.u_trip.u_sva.trp_set === 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -71,7 +71,7 @@ function automatic bit collide_must_abort(input int desc);
   bit over;
   over = 1'b0;
   for (int s = 0; s < NUM_STAGES; s++)
-    if (collide_need[desc][s] > {1'b0, u_dut.u_admission.u_sva.reg_budget[E_W*s+:E_W]}) over = 1'b1;
+    if (collide_need[desc][s] > {1'b0, `MPC_RTL.u_admission.u_sva.reg_budget[E_W*s+:E_W]}) over = 1'b1;
   return over && collide_deferrals[desc] >= int'(collide_defer_max);
 endfunction
 
@@ -82,9 +82,9 @@ always @(posedge clk) begin
   end else begin
     logic [7:0] evaluated;
     logic [7:0] discarded;
-    evaluated = u_dut.u_admission.u_sva.adm_wait_q;
-    discarded = u_dut.u_admission.u_sva.adm_discard_now;
-    if (u_dut.u_admission.u_sva.adm_dec_req === 1'b1 && u_dut.u_admission.u_sva.adm_admit_any !== 1'b1 &&
+    evaluated = `MPC_RTL.u_admission.u_sva.adm_wait_q;
+    discarded = `MPC_RTL.u_admission.u_sva.adm_discard_now;
+    if (`MPC_RTL.u_admission.u_sva.adm_dec_req === 1'b1 && `MPC_RTL.u_admission.u_sva.adm_admit_any !== 1'b1 &&
         (evaluated & discarded) == '0)
       for (int d = 0; d < 8; d++) if (evaluated[d] === 1'b1) collide_deferrals[d]++;
     if (u_dut.est_rec_valid === 1'b1) begin
@@ -94,7 +94,7 @@ always @(posedge clk) begin
       for (int s = 0; s < NUM_STAGES; s++)
         collide_need[d][s] = {1'b0, u_dut.est_rec_pulse[E_W*s+:E_W]} + {1'b0, u_dut.est_rec_bias[E_W*s+:E_W]};
     end
-    if (u_dut.u_admission.u_sva.adm_commit_go === 1'b1) collide_defer_max = collide_defer_max_shadow;
+    if (`MPC_RTL.u_admission.u_sva.adm_commit_go === 1'b1) collide_defer_max = collide_defer_max_shadow;
     if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 && pslverr !== 1'b1 &&
         {paddr[11:2], 2'b00} == ADDR_DEFER_MAX && pstrb[0])
       collide_defer_max_shadow = pwdata[DEFER_W-1:0];
@@ -116,15 +116,15 @@ always @(posedge clk) begin
 
     apb_write = psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1;
     word_addr = {paddr[11:2], 2'b00};
-    trip_set = u_dut.u_trip.u_sva.trp_set === 1'b1;
-    flush = u_dut.u_regs.u_sva.reg_flush === 1'b1;
-    trip_abort = u_dut.u_admission.u_sva.adm_trip_abort === 1'b1;
-    evaluated_discard = u_dut.u_admission.u_sva.adm_wait_q & u_dut.u_admission.u_sva.adm_discard_now;
-    budget_abort = u_dut.u_admission.u_sva.adm_dec_req === 1'b1 && u_dut.u_admission.u_sva.adm_admit_any !== 1'b1 &&
+    trip_set = `MPC_RTL.u_trip.u_sva.trp_set === 1'b1;
+    flush = `MPC_RTL.u_regs.u_sva.reg_flush === 1'b1;
+    trip_abort = `MPC_RTL.u_admission.u_sva.adm_trip_abort === 1'b1;
+    evaluated_discard = `MPC_RTL.u_admission.u_sva.adm_wait_q & `MPC_RTL.u_admission.u_sva.adm_discard_now;
+    budget_abort = `MPC_RTL.u_admission.u_sva.adm_dec_req === 1'b1 && `MPC_RTL.u_admission.u_sva.adm_admit_any !== 1'b1 &&
         evaluated_discard != '0;
     budget_cancelled = 1'b0;
-    if ((flush || trip_abort) && u_dut.u_admission.u_sva.adm_eval_s4 === 1'b1 &&
-        u_dut.u_admission.u_sva.adm_dec_req !== 1'b1)
+    if ((flush || trip_abort) && `MPC_RTL.u_admission.u_sva.adm_eval_s4 === 1'b1 &&
+        `MPC_RTL.u_admission.u_sva.adm_dec_req !== 1'b1)
       for (int d = 0; d < 8; d++) if (evaluated_discard[d] === 1'b1 && collide_must_abort(d)) budget_cancelled = 1'b1;
     budget_abort = budget_abort || budget_cancelled;
 
@@ -137,24 +137,24 @@ always @(posedge clk) begin
     collide_counter_addr_prev = word_addr;
 
     // a write-one-to-clear meeting a hardware set of the same bit
-    irq_set = u_dut.u_regs.u_sva.reg_irq_status_q & ~collide_irq_prev;
+    irq_set = `MPC_RTL.u_regs.u_sva.reg_irq_status_q & ~collide_irq_prev;
     if (apb_write && word_addr == ADDR_IRQ_STATUS && pstrb[0]) begin
       logic [7:0] events;
       events = '0;
       events[IRQ_TRIP] = trip_set;
-      events[IRQ_FORMAT] = u_dut.u_intake.u_sva.int_format_evt === 1'b1;
-      events[IRQ_UNDERRUN] = u_dut.u_playback.u_sva.pb_underrun_evt === 1'b1;
-      events[IRQ_ABORT] = u_dut.u_admission.u_sva.adm_abort_evt === 1'b1 || flush;
+      events[IRQ_FORMAT] = `MPC_RTL.u_intake.u_sva.int_format_evt === 1'b1;
+      events[IRQ_UNDERRUN] = `MPC_RTL.u_playback.u_sva.pb_underrun_evt === 1'b1;
+      events[IRQ_ABORT] = `MPC_RTL.u_admission.u_sva.adm_abort_evt === 1'b1 || flush;
       if ((pwdata[7:0] & events) != '0) collide_hits[HIT_IRQ_CLEAR]++;
     end
     if ((collide_irq_clear_prev & irq_set) != '0) collide_hits[HIT_IRQ_CLEAR_LATE]++;
     collide_irq_clear_prev = (apb_write && word_addr == ADDR_IRQ_STATUS && pstrb[0]) ? pwdata[7:0] : '0;
-    collide_irq_prev = u_dut.u_regs.u_sva.reg_irq_status_q;
+    collide_irq_prev = `MPC_RTL.u_regs.u_sva.reg_irq_status_q;
 
     // commit against an evaluation and against a layer arriving
-    if (u_dut.u_admission.u_sva.reg_dec_commit_req === 1'b1 &&
-        (u_dut.u_admission.u_sva.adm_eval_s1 === 1'b1 || u_dut.u_admission.u_sva.adm_eval_s2 === 1'b1 ||
-         u_dut.u_admission.u_sva.adm_eval_s3 === 1'b1 || u_dut.u_admission.u_sva.adm_eval_s4 === 1'b1))
+    if (`MPC_RTL.u_admission.u_sva.reg_dec_commit_req === 1'b1 &&
+        (`MPC_RTL.u_admission.u_sva.adm_eval_s1 === 1'b1 || `MPC_RTL.u_admission.u_sva.adm_eval_s2 === 1'b1 ||
+         `MPC_RTL.u_admission.u_sva.adm_eval_s3 === 1'b1 || `MPC_RTL.u_admission.u_sva.adm_eval_s4 === 1'b1))
       collide_hits[HIT_COMMIT_EVAL]++;
     if (apb_write && word_addr == ADDR_CTRL && pstrb[0] && pwdata[CTRL_COMMIT] && collide_in_layer)
       collide_hits[HIT_COMMIT_LAYER]++;
@@ -165,31 +165,31 @@ always @(posedge clk) begin
     end
 
     // abort against an admit and against a layer completing
-    if (u_dut.u_admission.u_sva.adm_abort_evt === 1'b1 && u_dut.u_admission.u_sva.adm_admit_any === 1'b1)
+    if (`MPC_RTL.u_admission.u_sva.adm_abort_evt === 1'b1 && `MPC_RTL.u_admission.u_sva.adm_admit_any === 1'b1)
       collide_hits[HIT_ABORT_ADMIT]++;
-    if (u_dut.u_admission.u_sva.adm_abort_evt === 1'b1 && u_dut.est_rec_valid === 1'b1)
+    if (`MPC_RTL.u_admission.u_sva.adm_abort_evt === 1'b1 && u_dut.est_rec_valid === 1'b1)
       collide_hits[HIT_ABORT_RECORD]++;
 
-    if (trip_set && u_dut.u_trip.u_sva.reg_trip_clear === 1'b1) collide_hits[HIT_TRIP_CLEAR]++;
-    log_sources = int'(trip_set) + int'(u_dut.u_admission.u_sva.adm_log_valid === 1'b1) +
-                  int'(u_dut.u_intake.u_sva.int_log_valid === 1'b1);
-    if (log_sources > 0 && u_dut.u_regs.u_sva.reg_log_pop === 1'b1) collide_hits[HIT_LOG_PUSH_POP]++;
+    if (trip_set && `MPC_RTL.u_trip.u_sva.reg_trip_clear === 1'b1) collide_hits[HIT_TRIP_CLEAR]++;
+    log_sources = int'(trip_set) + int'(`MPC_RTL.u_admission.u_sva.adm_log_valid === 1'b1) +
+                  int'(`MPC_RTL.u_intake.u_sva.int_log_valid === 1'b1);
+    if (log_sources > 0 && `MPC_RTL.u_regs.u_sva.reg_log_pop === 1'b1) collide_hits[HIT_LOG_PUSH_POP]++;
     if (log_sources > 1) collide_hits[HIT_LOG_SEVERAL]++;
 
     // flush, trip abort and budget abort
     if (flush && trip_abort) collide_hits[HIT_FLUSH_TRIP_ABORT]++;
     if (flush && trip_abort && budget_abort) collide_hits[HIT_THREE_ABORTS]++;
-    if ((flush || trip_abort) && (budget_cancelled || (u_dut.u_admission.u_sva.own_add_apply === 1'b1 &&
-                                                       u_dut.u_admission.u_sva.adm_admit_any !== 1'b1)))
+    if ((flush || trip_abort) && (budget_cancelled || (`MPC_RTL.u_admission.u_sva.own_add_apply === 1'b1 &&
+                                                       `MPC_RTL.u_admission.u_sva.adm_admit_any !== 1'b1)))
       collide_hits[HIT_DISCARD_DECISION]++;
-    if (u_dut.u_intake.u_sva.int_format_evt === 1'b1 && u_dut.u_admission.u_sva.adm_abort_valid === 1'b1)
+    if (`MPC_RTL.u_intake.u_sva.int_format_evt === 1'b1 && `MPC_RTL.u_admission.u_sva.adm_abort_valid === 1'b1)
       collide_hits[HIT_FORMAT_ABORT]++;
 
     // trip against a start, an end and a wake grant
     if (trip_set && u_dut.pb_start_valid === 1'b1) collide_hits[HIT_TRIP_START]++;
-    if (trip_set && u_dut.pb_end_valid === 1'b1 && u_dut.u_playback.u_sva.pb_remain == '0)
+    if (trip_set && u_dut.pb_end_valid === 1'b1 && `MPC_RTL.u_playback.u_sva.pb_remain == '0)
       collide_hits[HIT_TRIP_END]++;
-    if (trip_set && u_dut.u_wake.u_sva.wak_grant !== '0) collide_hits[HIT_TRIP_WAKE]++;
+    if (trip_set && `MPC_RTL.u_wake.u_sva.wak_grant !== '0) collide_hits[HIT_TRIP_WAKE]++;
     if (flush && s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1) collide_hits[HIT_BEAT_FLUSH]++;
 
     // admit bits rising from three cycles before an end to one after it
@@ -253,7 +253,7 @@ end
 
 longint collide_trip_sets[$];
 
-always @(posedge clk) if (!in_reset && u_dut.u_trip.u_sva.trp_set === 1'b1) collide_trip_sets.push_back(cycle);
+always @(posedge clk) if (!in_reset && `MPC_RTL.u_trip.u_sva.trp_set === 1'b1) collide_trip_sets.push_back(cycle);
 
 function automatic int collide_count(input longint items[$], input longint first, input longint last);
   int count;
@@ -601,10 +601,10 @@ longint collide_grant_cycles[$];
 int     collide_grant_channels[$];
 
 always @(posedge clk)
-  if (!in_reset && u_dut.u_wake.u_sva.wak_grant !== '0) begin
+  if (!in_reset && `MPC_RTL.u_wake.u_sva.wak_grant !== '0) begin
     collide_grant_cycles.push_back(cycle);
     for (int c = 0; c < 64; c++)
-      if (u_dut.u_wake.u_sva.wak_grant[c] === 1'b1) collide_grant_channels.push_back(c);
+      if (`MPC_RTL.u_wake.u_sva.wak_grant[c] === 1'b1) collide_grant_channels.push_back(c);
   end
 
 // A grant becomes a rising edge two cycles later, and the trip state reaches the pins one cycle

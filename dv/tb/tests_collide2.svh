@@ -15,23 +15,23 @@ always @(posedge clk) begin
   if (!in_reset) begin
     bit decision;
     bit budget_decision;
-    decision = u_dut.u_admission.u_sva.adm_dec_req === 1'b1;
-    budget_decision = decision && u_dut.u_admission.u_sva.adm_admit_any !== 1'b1;
-    if (u_dut.u_intake.u_sva.int_format_evt === 1'b1) c2_format_evts.push_back(cycle);
-    if (u_dut.u_trip.u_sva.trp_set === 1'b1) c2_trip_sets.push_back(cycle);
-    if (u_dut.u_regs.u_sva.reg_flush === 1'b1) c2_flushes.push_back(cycle);
+    decision = `MPC_RTL.u_admission.u_sva.adm_dec_req === 1'b1;
+    budget_decision = decision && `MPC_RTL.u_admission.u_sva.adm_admit_any !== 1'b1;
+    if (`MPC_RTL.u_intake.u_sva.int_format_evt === 1'b1) c2_format_evts.push_back(cycle);
+    if (`MPC_RTL.u_trip.u_sva.trp_set === 1'b1) c2_trip_sets.push_back(cycle);
+    if (`MPC_RTL.u_regs.u_sva.reg_flush === 1'b1) c2_flushes.push_back(cycle);
     if (decision) c2_decisions.push_back(cycle);
-    if (u_dut.u_admission.u_sva.adm_admit_any === 1'b1) c2_admits.push_back(cycle);
-    if (u_dut.u_admission.u_sva.adm_abort_evt === 1'b1) c2_abort_reports.push_back(cycle);
-    if (u_dut.u_admission.u_sva.adm_log_valid === 1'b1 && u_dut.u_admission.u_sva.adm_log_kind == LOG_KIND_ADMIT)
+    if (`MPC_RTL.u_admission.u_sva.adm_admit_any === 1'b1) c2_admits.push_back(cycle);
+    if (`MPC_RTL.u_admission.u_sva.adm_abort_evt === 1'b1) c2_abort_reports.push_back(cycle);
+    if (`MPC_RTL.u_admission.u_sva.adm_log_valid === 1'b1 && `MPC_RTL.u_admission.u_sva.adm_log_kind == LOG_KIND_ADMIT)
       c2_admit_reports.push_back(cycle);
     if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1) c2_writes.push_back(cycle);
 
     // the monitor takes a budget abort only where no trip abort is reported, so these two
     // cases are counted here from the decision cycle
-    if (budget_decision && u_dut.u_admission.u_sva.adm_trip_abort === 1'b1) begin
+    if (budget_decision && `MPC_RTL.u_admission.u_sva.adm_trip_abort === 1'b1) begin
       c2_trip_budget++;
-      if (u_dut.u_regs.u_sva.reg_flush === 1'b1) c2_three_aborts++;
+      if (`MPC_RTL.u_regs.u_sva.reg_flush === 1'b1) c2_three_aborts++;
     end
   end
 end

@@ -199,9 +199,9 @@ bit cover_kill_seen[3];
 
 always @(posedge clk) begin
   if (!in_reset) begin
-    if (u_dut.u_playback.kill_cond_s1 === 1'b1) cover_kill_seen[0] = 1'b1;
-    if (u_dut.u_playback.kill_cond_s2 === 1'b1) cover_kill_seen[1] = 1'b1;
-    if (u_dut.u_playback.kill_cond_s3 === 1'b1) cover_kill_seen[2] = 1'b1;
+    if (`MPC_RTL.u_playback.kill_cond_s1 === 1'b1) cover_kill_seen[0] = 1'b1;
+    if (`MPC_RTL.u_playback.kill_cond_s2 === 1'b1) cover_kill_seen[1] = 1'b1;
+    if (`MPC_RTL.u_playback.kill_cond_s3 === 1'b1) cover_kill_seen[2] = 1'b1;
   end
 end
 
