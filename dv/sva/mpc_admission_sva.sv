@@ -3,6 +3,8 @@ module mpc_admission_sva (
     input logic         rst_n,
     input logic         est_rec_valid,
     input logic [  2:0] est_rec_desc,
+    input logic [191:0] est_rec_bias,
+    input logic [191:0] est_rec_kept,
     input logic         pb_start_valid,
     input logic [  2:0] pb_start_desc,
     input logic         pb_end_valid,
@@ -15,12 +17,15 @@ module mpc_admission_sva (
     input logic         trp_set,
     input logic         trim_zero,
     input logic         bias_kept,
-    input logic         est_commit_req,
+    input logic         est_change,
     input logic         pb_free_valid,
     input logic [  2:0] pb_free_desc,
     input logic [  7:0] adm_admit,
     input logic [  7:0] adm_discard,
     input logic         adm_dep_valid,
+    input logic         adm_charge_valid,
+    input logic [  2:0] adm_charge_desc,
+    input logic [191:0] adm_charge_bias,
     input logic         adm_abort_valid,
     input logic         adm_abort_evt,
     input logic         adm_log_valid,
@@ -80,16 +85,17 @@ module mpc_admission_sva (
   localparam int SUM_W = E_W + 4;
 
   // budget bound and bias cover
-  // A layer recorded before an estimate-group copy, or before a trip, is stale until its descriptor
-  // is freed. Its bias can be charged beyond its estimate, and the excess is taken from the front of
-  // the queue, which spends the estimates of the layers behind it. The shortfall outlives the stale
-  // layer, so a stage re-arms only once a take is covered by the retire mark of a layer freed after
-  // the last stale one (OB then holds exactly the estimates behind that layer), or once nothing is
-  // owed two takes after the last stale free. A nonzero trim or a change of reg_budget stops only
-  // the bound, which re-arms at the next admission because every admission re-establishes it.
+  // A layer recorded before a trip, or before an estimate-group copy that changes a bias or LEAD,
+  // is stale until its descriptor is freed. Its bias can be charged beyond its estimate, and the
+  // excess is taken from the front of the queue, which spends the estimates of the layers behind
+  // it. The shortfall outlives the stale layer, so a stage re-arms only once a take is covered by
+  // the retire mark of a layer freed after the last stale one (OB then holds exactly the estimates
+  // behind that layer), or once nothing is owed two takes after the last stale free. A copy that
+  // leaves the biases and LEAD alone changes no charge. A nonzero trim or a change of reg_budget
+  // stops only the bound, which re-arms at the next admission because every admission
+  // re-establishes it.
   logic [7:0] recorded_q;
   logic [7:0] stale_q;
-  logic est_req_q;
   logic [NUM_STAGES-1:0] draining_q;
   logic [1:0] takes_q;
   logic mark_new_fresh_q;
@@ -103,7 +109,7 @@ module mpc_admission_sva (
   wire settled = own_owing_q == '0 && own_billed_q == '0 && own_release_q == '0 && !own_add_apply &&
       !own_dep_valid_q && !own_rel_valid_q && !own_mark_new_valid_q && !own_mark_valid_q &&
       !own_reach_valid_q;
-  wire stale_cause = trp_set || est_commit_req || !bias_kept;
+  wire stale_cause = trp_set || est_change || !bias_kept;
   wire [7:0] record_bit = est_rec_valid ? 8'd1 << est_rec_desc : 8'd0;
   wire [7:0] free_bit = pb_free_valid ? 8'd1 << pb_free_desc : 8'd0;
   wire budget_changed = reg_budget != budget_q;
@@ -128,7 +134,6 @@ module mpc_admission_sva (
     if (!rst_n) begin
       recorded_q <= '0;
       stale_q <= '0;
-      est_req_q <= 1'b0;
       draining_q <= '0;
       takes_q <= '0;
       mark_new_fresh_q <= 1'b0;
@@ -138,10 +143,8 @@ module mpc_admission_sva (
       bias_entered_q <= 1'b0;
       bias_pending_q <= 1'b0;
     end else begin
-      est_req_q <= est_commit_req;
       recorded_q <= (recorded_q | record_bit) & ~free_bit;
-      if ((est_commit_req && !est_req_q) || trp_set) stale_q <= (stale_q | recorded_q | record_bit) & ~free_bit;
-      else if (est_commit_req) stale_q <= (stale_q | record_bit) & ~free_bit;
+      if (trp_set || est_change) stale_q <= (stale_q | recorded_q | record_bit) & ~free_bit;
       else stale_q <= stale_q & ~free_bit;
       if (stale_cause || stale_q != '0) takes_q <= '0;
       else if (own_take_valid_q && takes_q != 2'd2) takes_q <= takes_q + 2'd1;
@@ -182,10 +185,12 @@ module mpc_admission_sva (
     end
   end
 
-  // bias_w is in D from the cycle after thm_bias_valid and leaves OB at most two cycles later
+  // bias_w is in D from the cycle after thm_bias_valid and leaves OB at most two cycles later.
+  // A new budget is already in reg_budget in the cycle bound_q sees the change, so that cycle is
+  // left out as well.
   a_budget_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
-      !bias_entered_q && !bias_pending_q |-> (over_budget & bound_q) == '0);
+      !bias_entered_q && !bias_pending_q && !budget_changed |-> (over_budget & bound_q) == '0);
 
   a_bias_covered :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
@@ -218,6 +223,45 @@ module mpc_admission_sva (
   a_no_sample_while_leaving :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
       adm_eval_s1 && ((leaving_q & own_owing_q) != '0 || leaving_now != '0) |=> !adm_eval_s2);
+
+  // the charged bias estimate is the layer's GK or G and never above G
+  logic [8*192-1:0] full_q;
+  logic [8*192-1:0] kept_q;
+  always_ff @(posedge clk) begin
+    if (est_rec_valid) begin
+      full_q[est_rec_desc*192+:192] <= est_rec_bias;
+      kept_q[est_rec_desc*192+:192] <= est_rec_kept;
+    end
+  end
+
+  wire [191:0] charge_full = full_q[adm_charge_desc*192+:192];
+  wire [191:0] charge_kept = kept_q[adm_charge_desc*192+:192];
+  logic charge_within;
+  always_comb begin
+    charge_within = 1'b1;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      if (adm_charge_bias[s*E_W+:E_W] > charge_full[s*E_W+:E_W]) charge_within = 1'b0;
+    end
+  end
+
+  a_charge_is_estimate :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      adm_charge_valid |-> adm_charge_bias == charge_kept || adm_charge_bias == charge_full);
+
+  a_charge_within_full :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      adm_charge_valid |-> charge_within);
+
+  // the admit bit rises six cycles after the first cycle of the evaluation that admits
+  localparam int ADMIT_DELAY = 6;
+
+  wire [7:0] start_bit = adm_eval_start ? 8'd1 << adm_head_q : 8'd0;
+
+  a_admit_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      (adm_admit & ~$past(adm_admit) & ~$past(start_bit, ADMIT_DELAY)) == '0)
+  else $error("admit bits %b rose without an evaluation started %0d cycles before",
+              $sampled(adm_admit & ~$past(adm_admit)), ADMIT_DELAY);
 
   // decision bits
   a_admit_discard_exclusive :
@@ -309,8 +353,10 @@ endmodule
 // the trim is not visible in the admission unit; a build without it has none, and a testbench can
 // name a signal of its own in MPC_SVA_TRIM_ZERO, and in MPC_SVA_BIAS_KEPT one that is low while its
 // bias takes do not follow the wake rule
-`ifndef MPC_SVA_EST_COMMIT
-`define MPC_SVA_EST_COMMIT reg_dec_commit_req
+// MPC_SVA_EST_CHANGE is high in the cycle of an estimate-group copy that changes a bias or LEAD,
+// and a bench without the register block takes every commit request as one
+`ifndef MPC_SVA_EST_CHANGE
+`define MPC_SVA_EST_CHANGE reg_dec_commit_req
 `endif
 `ifndef MPC_SVA_BIAS_KEPT
 `define MPC_SVA_BIAS_KEPT 1'b1
@@ -328,6 +374,8 @@ bind mpc_admission mpc_admission_sva u_sva (
     .rst_n               (rst_n),
     .est_rec_valid       (est_rec_valid),
     .est_rec_desc        (est_rec_desc),
+    .est_rec_bias        (est_rec_bias),
+    .est_rec_kept        (est_rec_kept),
     .pb_start_valid      (pb_start_valid),
     .pb_start_desc       (pb_start_desc),
     .pb_end_valid        (pb_end_valid),
@@ -340,12 +388,15 @@ bind mpc_admission mpc_admission_sva u_sva (
     .trp_set             (trp_set),
     .trim_zero           (`MPC_SVA_TRIM_ZERO),
     .bias_kept           (`MPC_SVA_BIAS_KEPT),
-    .est_commit_req      (`MPC_SVA_EST_COMMIT),
+    .est_change          (`MPC_SVA_EST_CHANGE),
     .pb_free_valid       (pb_free_valid),
     .pb_free_desc        (pb_free_desc),
     .adm_admit           (adm_admit),
     .adm_discard         (adm_discard),
     .adm_dep_valid       (adm_dep_valid),
+    .adm_charge_valid    (adm_charge_valid),
+    .adm_charge_desc     (adm_charge_desc),
+    .adm_charge_bias     (adm_charge_bias),
     .adm_abort_valid     (adm_abort_valid),
     .adm_abort_evt       (adm_abort_evt),
     .adm_log_valid       (adm_log_valid),

@@ -24,7 +24,16 @@ module mpc_top_sva #(
     input logic [  2:0] pb_start_desc,
     input logic         pb_end_valid,
     input logic [  2:0] pb_end_desc,
-    input logic [ 47:0] reg_time
+    input logic [ 47:0] reg_time,
+    input logic [ 16:0] est_rec_reach,
+    input logic         adm_charge_valid,
+    input logic [  2:0] adm_charge_desc,
+    input logic         adm_charge_kept,
+    input logic         trp_active,
+    input logic [ 63:0] wak_power,
+    input logic [  7:0] wak_begun,
+    input logic [511:0] wak_masks,
+    input logic [127:0] wak_leads
 );
 
   localparam int NUM_DESC = 8;
@@ -763,10 +772,89 @@ module mpc_top_sva #(
   a_first_decision_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) !decision_late);
 
+  // a layer charged GK begins its wakes with so few generators asleep that their wake window
+  // fits in its V, which the reach gives as reach - LEAD - 24 with the layer's own LEAD
+  localparam int WAKE_SPAN = 32;
+  localparam int WAKE_MAX = 4;
+  localparam int REACH_MARGIN = 24;
+
+  logic [NUM_DESC-1:0] kept_charged_q;
+  logic [NUM_DESC-1:0] kept_tripped_q;
+  logic [NUM_DESC-1:0] begun_q;
+  logic [16:0] kept_reach_q[NUM_DESC];
+  logic [NUM_DESC-1:0] kept_begin;
+  logic [NUM_DESC-1:0] kept_too_wide;
+  int kept_begins;
+
+  function automatic int asleep_of(input int d);
+    return $countones(wak_masks[d*64+:64] & ~wak_power);
+  endfunction
+
+  function automatic int wake_window(input int asleep);
+    return WAKE_SPAN * ((asleep + WAKE_MAX - 1) / WAKE_MAX) + WAKE_SPAN;
+  endfunction
+
+  function automatic int kept_window(input int d);
+    return int'(kept_reach_q[d]) - int'(wak_leads[d*16+:16]) - REACH_MARGIN;
+  endfunction
+
+  // a layer live across a trip is woken again after the clear, which the kept bound leaves out
+  always_comb begin
+    for (int d = 0; d < NUM_DESC; d++) begin
+      kept_begin[d] = wak_begun[d] && !begun_q[d] && kept_charged_q[d] && !kept_tripped_q[d] &&
+          !trp_active;
+      kept_too_wide[d] = kept_begin[d] && wake_window(asleep_of(d)) > kept_window(d);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_charged_q <= '0;
+      kept_tripped_q <= '0;
+      begun_q <= '0;
+    end else begin
+      begun_q <= wak_begun;
+      for (int d = 0; d < NUM_DESC; d++) begin
+        if (est_rec_valid && est_rec_desc == 3'(d)) begin
+          kept_charged_q[d] <= 1'b0;
+          kept_tripped_q[d] <= trp_active;
+          kept_reach_q[d] <= est_rec_reach;
+        end else begin
+          if (adm_charge_valid && adm_charge_desc == 3'(d)) kept_charged_q[d] <= adm_charge_kept;
+          if (trp_active) kept_tripped_q[d] <= 1'b1;
+        end
+      end
+      kept_begins <= kept_begins + $countones(kept_begin);
+    end
+  end
+
+  function automatic int first_set(input logic [NUM_DESC-1:0] bits);
+    for (int d = 0; d < NUM_DESC; d++) if (bits[d]) return d;
+    return 0;
+  endfunction
+
+  int wide_desc;
+  int wide_asleep;
+  int wide_window;
+  always_comb begin
+    wide_desc = first_set(kept_too_wide);
+    wide_asleep = asleep_of(wide_desc);
+    wide_window = kept_window(wide_desc);
+  end
+
+  a_kept_wake_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) kept_too_wide == '0)
+  else
+    $error("mpc_top_sva: time %0d: layer on descriptor %0d (tag %0d) charged GK began its wakes with %0d generators asleep, V %0d",
+           $sampled(reg_time), $sampled(wide_desc), desc_tag[$sampled(wide_desc)],
+           $sampled(wide_asleep), $sampled(wide_window));
+
   final begin
     give_up_waiting();
     $display("mpc_top_sva: %0d layers timed, worst %0d cycles to an admit or discard bit, %0d first decisions found in the log, %0d not verifiable, %0d records or entries out of order, %0d ambiguous after an abort",
              layers_checked, worst_latency, logged_first, unverified, mismatched, ambiguous);
+    $display("mpc_top_sva: %0d layers charged GK began their wakes untouched by a trip",
+             kept_begins);
   end
 
 endmodule
@@ -775,28 +863,41 @@ endmodule
 bind mpc_top mpc_top_sva #(
     .LOG_EN(LOG_EN)
 ) u_top_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .psel          (psel),
-    .penable       (penable),
-    .pwrite        (pwrite),
-    .paddr         (paddr),
-    .pwdata        (pwdata),
-    .pstrb         (pstrb),
-    .prdata        (prdata),
-    .pready        (pready),
-    .s_axis_tvalid (s_axis_tvalid),
-    .s_axis_tready (s_axis_tready),
-    .s_axis_tdata  (s_axis_tdata),
-    .s_axis_tlast  (s_axis_tlast),
-    .est_rec_valid (est_rec_valid),
-    .est_rec_desc  (est_rec_desc),
-    .est_rec_tag   (est_rec_tag),
-    .adm_admit     (adm_admit),
-    .adm_discard   (adm_discard),
-    .pb_start_valid(pb_start_valid),
-    .pb_start_desc (pb_start_desc),
-    .pb_end_valid  (pb_end_valid),
-    .pb_end_desc   (pb_end_desc),
-    .reg_time      (reg_time)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .psel            (psel),
+    .penable         (penable),
+    .pwrite          (pwrite),
+    .paddr           (paddr),
+    .pwdata          (pwdata),
+    .pstrb           (pstrb),
+    .prdata          (prdata),
+    .pready          (pready),
+    .s_axis_tvalid   (s_axis_tvalid),
+    .s_axis_tready   (s_axis_tready),
+    .s_axis_tdata    (s_axis_tdata),
+    .s_axis_tlast    (s_axis_tlast),
+    .est_rec_valid   (est_rec_valid),
+    .est_rec_desc    (est_rec_desc),
+    .est_rec_tag     (est_rec_tag),
+    .adm_admit       (adm_admit),
+    .adm_discard     (adm_discard),
+    .pb_start_valid  (pb_start_valid),
+    .pb_start_desc   (pb_start_desc),
+    .pb_end_valid    (pb_end_valid),
+    .pb_end_desc     (pb_end_desc),
+    .reg_time        (reg_time),
+    .est_rec_reach   (est_rec_reach),
+    .adm_charge_valid(adm_charge_valid),
+    .adm_charge_desc (adm_charge_desc),
+    .adm_charge_kept (u_admission.adm_kept_s4),
+    .trp_active      (trp_active),
+    .wak_power       (wak_power),
+    .wak_begun       (u_wake.wak_begun),
+    .wak_masks       ({u_wake.wak_mask[7], u_wake.wak_mask[6], u_wake.wak_mask[5],
+                       u_wake.wak_mask[4], u_wake.wak_mask[3], u_wake.wak_mask[2],
+                       u_wake.wak_mask[1], u_wake.wak_mask[0]}),
+    .wak_leads       ({u_wake.wak_lead[7], u_wake.wak_lead[6], u_wake.wak_lead[5],
+                       u_wake.wak_lead[4], u_wake.wak_lead[3], u_wake.wak_lead[2],
+                       u_wake.wak_lead[1], u_wake.wak_lead[0]})
 );

@@ -21,8 +21,14 @@ module mpc_wake_sva (
     input logic [  7:0] wak_admitted,
     input logic [  7:0] wak_begun,
     input logic [  7:0] wak_drop_event,
+    input logic [  7:0] wak_started,
+    input logic [  7:0] wak_discarded,
+    input logic [  7:0] wak_unsettled,
+    input logic [  7:0] wak_ready,
     input logic [511:0] layer_masks,
     input logic [127:0] layer_leads,
+    input logic [127:0] layer_lengths,
+    input logic [127:0] layer_settles,
     input logic [ 63:0] run_mask
 );
 
@@ -245,6 +251,145 @@ module mpc_wake_sva (
       1'b1 |=> ($past(begin_due) & ~wak_begun) == '0)
   else $error("a layer admitted next in line did not begin its wakes at its admission");
 
+  // a layer next in line whose window is open begins its wakes within four cycles, and one more
+  // for each layer discarded ahead of it when the wait began, of the later of its admit bit and the
+  // grant that completes the layers ahead. the window is judged against
+  // the latest start that the layers ahead can still make, each ready no sooner than the walker
+  // assumes and started by playback after its delay, so only windows surely open are checked.
+  localparam int BEGIN_LIMIT = 4;
+  localparam int READY_SLACK = 6;
+  localparam int SETTLE_SLACK = 8;
+  localparam int UNSETTLED_SLACK = 10;
+
+  logic [2:0] trip_history;
+  logic [2:0] drop_history;
+  logic [1:0] start_recent;
+  logic [6:0] asleep_prev[NUM_DESC];
+  logic [6:0] asleep_older[NUM_DESC];
+  logic [NUM_DESC-1:0] next_open;
+  logic [NUM_DESC-1:0] next_before;
+  int next_held[NUM_DESC];
+  int next_skipped[NUM_DESC];
+  int next_checked;
+
+  function automatic int asleep_of(input int d);
+    return $countones(mask_of(d) & ~wak_power);
+  endfunction
+
+  // fewest channels asleep over the cycles behind the walker's count
+  function automatic int asleep_least(input int d);
+    int least;
+    least = asleep_of(d);
+    if (int'(asleep_prev[d]) < least) least = int'(asleep_prev[d]);
+    if (int'(asleep_older[d]) < least) least = int'(asleep_older[d]);
+    return least;
+  endfunction
+
+  function automatic int latest_ready(input int a);
+    if (wak_ready[a]) return READY_SLACK;
+    if (wak_unsettled[a]) return int'(layer_leads[a*16+:16]) + UNSETTLED_SLACK;
+    return int'(layer_settles[a*16+:16]) + SETTLE_SLACK;
+  endfunction
+
+  // every layer ahead has started, is discarded, or has begun and has every wake granted
+  function automatic bit next_in_line(input int d);
+    for (int k = 0; k < NUM_DESC; k++) begin
+      int a;
+      a = (int'(pb_head_desc) + k) % NUM_DESC;
+      if (a == d) return 1'b1;
+      if (wak_started[a] || wak_discarded[a]) continue;
+      if (!wak_admitted[a] || !wak_begun[a] || (mask_of(a) & ~(wak_power | wak_grant)) != '0)
+        return 1'b0;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int latest_start(input int d);
+    int latest;
+    latest = pb_running ? int'(pb_remain) + 1 : 0;
+    for (int k = 0; k < NUM_DESC; k++) begin
+      int a;
+      int ready;
+      a = (int'(pb_head_desc) + k) % NUM_DESC;
+      if (a == d) break;
+      if (wak_started[a] || wak_discarded[a]) continue;
+      ready = latest_ready(a);
+      latest = (ready > latest ? ready : latest) + int'(layer_lengths[a*16+:16]);
+    end
+    return latest;
+  endfunction
+
+  always_comb begin
+    for (int d = 0; d < NUM_DESC; d++) begin
+      int window;
+      window = SPAN * ((asleep_least(d) + MAX_WAKES - 1) / MAX_WAKES) + SPAN;
+      next_open[d] = wak_admitted[d] && !wak_begun[d] && !wak_started[d] && next_in_line(d) &&
+          latest_start(d) <= int'(layer_leads[d*16+:16]) + window + SLACK &&
+          !trp_active && trip_history == '0 && wak_drop_event == '0 && drop_history == '0 &&
+          !pb_start_valid && start_recent == '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trip_history <= '0;
+      drop_history <= '0;
+      start_recent <= '0;
+      next_before <= '0;
+      for (int d = 0; d < NUM_DESC; d++) begin
+        asleep_prev[d] <= '0;
+        asleep_older[d] <= '0;
+        next_held[d] <= 0;
+        next_skipped[d] <= 0;
+      end
+    end else begin
+      trip_history <= {trip_history[1:0], trp_active};
+      drop_history <= {drop_history[1:0], wak_drop_event != '0};
+      start_recent <= {start_recent[0], pb_start_valid};
+      next_before <= next_open;
+      for (int d = 0; d < NUM_DESC; d++) begin
+        asleep_prev[d] <= 7'(asleep_of(d));
+        asleep_older[d] <= asleep_prev[d];
+        next_held[d] <= next_open[d] ? next_held[d] + 1 : 0;
+        next_skipped[d] <= next_allowed[d];
+      end
+      next_checked <= next_checked + $countones(next_open & ~next_before);
+    end
+  end
+
+  logic [NUM_DESC-1:0] next_late;
+  int next_allowed[NUM_DESC];
+
+  // the walker steps over one discarded layer a cycle
+  function automatic int skipped_before(input int d);
+    int skipped;
+    skipped = 0;
+    for (int k = 0; k < NUM_DESC; k++) begin
+      int a;
+      a = (int'(pb_head_desc) + k) % NUM_DESC;
+      if (a == d) break;
+      if (wak_discarded[a] && !wak_started[a]) skipped++;
+    end
+    return skipped;
+  endfunction
+
+  // count the discarded layers once, when the wait begins. playback frees them while the walker
+  // steps over them, so a count taken later misses the cycles already spent on them.
+  always_comb begin
+    for (int d = 0; d < NUM_DESC; d++) begin
+      next_allowed[d] = next_held[d] == 0 ? skipped_before(d) : next_skipped[d];
+      next_late[d] = next_open[d] && next_held[d] > BEGIN_LIMIT + next_allowed[d];
+    end
+  end
+
+  a_next_begins :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q) next_late == '0)
+  else
+    $error("cycle %0d: layers %b next in line with an open window have not begun their wakes in the cycles allowed",
+           $sampled(cycle), $sampled(next_late));
+
+  final $display("mpc_wake_sva: %0d layers next in line with an open window checked", next_checked);
+
 endmodule
 
 bind mpc_wake mpc_wake_sva u_sva (
@@ -270,9 +415,17 @@ bind mpc_wake mpc_wake_sva u_sva (
     .wak_admitted  (wak_admitted),
     .wak_begun     (wak_begun),
     .wak_drop_event(wak_drop_event),
+    .wak_started   (wak_started),
+    .wak_discarded (wak_discarded),
+    .wak_unsettled (wak_unsettled),
+    .wak_ready     (wak_ready),
     .layer_masks   ({wak_mask[7], wak_mask[6], wak_mask[5], wak_mask[4],
                      wak_mask[3], wak_mask[2], wak_mask[1], wak_mask[0]}),
     .layer_leads   ({wak_lead[7], wak_lead[6], wak_lead[5], wak_lead[4],
                      wak_lead[3], wak_lead[2], wak_lead[1], wak_lead[0]}),
+    .layer_lengths ({wak_length[7], wak_length[6], wak_length[5], wak_length[4],
+                     wak_length[3], wak_length[2], wak_length[1], wak_length[0]}),
+    .layer_settles ({wak_settle[7], wak_settle[6], wak_settle[5], wak_settle[4],
+                     wak_settle[3], wak_settle[2], wak_settle[1], wak_settle[0]}),
     .run_mask      (wak_mask[pb_run_desc])
 );
