@@ -8,7 +8,10 @@ reviewed again in the same way, which gave A1 to A14. A review of the finished d
 to C3, and the specification as changed for C1 and C2 was read by one further reviewer, who saw
 only the requirements and the changed sections and gave B1 to B12. A line-by-line reading of
 the owed-energy, admission, shadow, register, wake and playback RTL against the specification
-gave D1 to D8. Each row gives the failing case, its severity, the fix now in the design, or the
+gave D1 to D8. The kept bias estimate that now answers B2 was read by one more reviewer, who saw
+only the requirements and the changed sections of the specification (the energy estimate, the
+admission unit with its owed energy, bias charge and budget invariant, and the wake rule they
+refer to), and gave K1 to K7. Each row gives the failing case, its severity, the fix now in the design, or the
 reason for none, and the test or run that covers it.
 
 .. list-table::
@@ -276,9 +279,14 @@ reason for none, and the test or run that covers it.
        of bias on top of their length, and a freed entry waits up to two windows, so a dense
        calibration sweep can be deferred for bias that is never drawn.
      - serious
-     - No change. The estimate stays a bound for every layer alone, which the invariant needs.
-       Listed in the README as a known limitation.
-     - none, no change
+     - Each layer carries a kept estimate GK beside G. It charges the generators shared with the
+       previous layer of the stream for the layer's length, 10 cycles and the start gap, and
+       forms the wake window from the others alone. An evaluation charges GK while the previous
+       layer is admitted and has not started, or runs with LEAD + V + 24 cycles to come. Dense
+       sweeps are now charged 1.08 to 1.13 times the bias they deposit, where G alone charged
+       2.3 to 4.8 times, and a remainder still waits up to two windows.
+     - ``sweep_shared16``, ``sweep_shared64``, ``sweep_alternate``, ``kept_*``, the charge
+       monitor, ``a_budget_bound``, ``a_bias_covered``
    * - B3
      - A publish raises M + D + O when M is taken as the second section's state alone.
      - serious
@@ -361,9 +369,9 @@ reason for none, and the test or run that covers it.
      - The budget bound and bias cover assertions stayed off after any commit, trip or nonzero
        trim until nothing at all was owed, so the edge tests checked no admission.
      - serious
-     - The checks stop at a trip or estimate commit and re-arm per stage by the rule of B10. A
-       nonzero trim or a budget change stops only the bound until the next admission. The
-       checker prints how often each was armed.
+     - The checks stop at a trip or at a commit that changes biases or LEAD, and re-arm per
+       stage by the rule of B10. A nonzero trim or a budget change stops only the bound until the
+       next admission. The checker prints how often each was armed.
      - ``a_budget_bound``, ``a_bias_covered`` (random tests check 200 to 400 admissions each)
    * - D3
      - A trip set in a running layer's last cycle was not reported as a stop, so an underrun was
@@ -401,3 +409,57 @@ reason for none, and the test or run that covers it.
      - minor
      - Wording. FLUSH refers to Owed energy.
      - none, text only
+   * - K1
+     - The wake rule counted a generator that the previous layer had been granted but that was
+       not yet powered as asleep, so the next layer's wake window could be formed from more than
+       m generators and its unshared generators charged beyond BW.
+     - serious
+     - Wording. n counts the generators neither powered nor granted in the cycle the wakes
+       begin, as the wake unit counts them from its grant state after two cycles without a
+       grant.
+     - ``a_kept_wake_window``, ``a_start_within_window``, ``kept_wake_overlap``
+   * - K2
+     - A discard of the previous layer after the next one was charged GK would leave the kept
+       generators to be woken again.
+     - serious
+     - Not a fault of the design. A flush discards every layer that has not started, so it never
+       keeps the next layer, and a trip abort, which can, is outside the invariant. The
+       specification now says so.
+     - ``kept_discard_ahead``, the charge monitor
+   * - K3
+     - The invariant counted commits from the admission, but a deferred layer keeps the estimate
+       it was given at its close, so a commit of biases between the two broke the bound.
+     - serious
+     - Wording. The premise counts from the estimate. The bound assertion already treats every
+       layer recorded before a commit as stale.
+     - ``a_budget_bound``
+   * - K4
+     - The kept argument relied on two latencies that no rule stated.
+     - minor
+     - The specification states them: the admit bit rises six cycles after the evaluation's
+       first cycle, and a layer next in line begins its wakes within four cycles, plus one for
+       each discarded layer ahead. The checker of the second found the extra cycle per
+       discarded layer, which the first wording missed.
+     - ``a_admit_after_start``, ``a_next_begins``
+   * - K5
+     - The kept argument gave a start gap of V + 10 - Lp for a running previous layer, where it is
+       zero, listed a previous layer that is not admitted, which cannot occur, and the cap on BK
+       never binds when a generator is kept.
+     - minor
+     - Wording for the first two. The cap stays in the formula, and the specification notes that
+       it only applies where every k_c is 0.
+     - none, text only
+   * - K6
+     - A commit of LEAD alone cannot break the invariant, because LEAD is latched per layer at
+       its close.
+     - minor
+     - No change to the premise, which stays a sufficient one. The checker now stops the bound
+       only at a copy that changes biases or LEAD, so edge tests that copy new budgets after
+       their layers were estimated keep it armed.
+     - ``a_budget_bound`` in ``kept_wake_overlap`` and ``word_wake_overlap_edge``
+   * - K7
+     - The expected start of a layer left with no layer ahead after a discard was not defined.
+     - minor
+     - Wording. It is the running layer's end, or the current cycle when none runs, as the wake
+       unit already takes it.
+     - ``kept_discard_ahead``, ``a_next_begins``

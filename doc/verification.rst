@@ -68,6 +68,17 @@ cause and the stamp of its log entry. A trace with the option ``invariant`` is a
 every cycle after the first admission for M + D + O <= BUDGET, with the published M, the observed
 D and the earliest O.
 
+Each record also carries the kept estimate GK and the reach LEAD + V + 24, which must match the
+models as G does. The previous layer of the stream is read for the charge rule in the cycle before
+each sample cycle that the evaluation allows, with the admit and discard bits as they show, and a
+discard between its cause and its bit allows either estimate. An evaluation is projected with every
+estimate the rule allows, and an admission with the charge it made. That charge must equal G or GK
+of its layer as the rule allows in one of those cycles, and the owed energy takes it. The testbench
+reads ``est_rec_kept``, ``est_rec_reach`` and ``adm_charge_*`` only with the define
+``MPC_KEPT_CHARGE``, which also writes them to the trace as two more record fields, a ``charge``
+line per charge and the option ``kept``. A trace without that option is checked with G charged at
+every evaluation.
+
 A reset splits the trace. TIME starts again from zero, and the checker starts every model again
 from the reset values. The part before the reset is checked up to it without LIFETIME, and a
 decision after the last log entry read before the reset is not timed, because the reset loses
@@ -90,7 +101,9 @@ offers a layer one LSB over the edge as the long one ends. Both admit layers exa
 inside the budgets, with no heat decay and no trim, and check that M + D stays within the budgets
 once every layer has ended. ``word_commit_deferred`` commits a raised budget while a deferred
 layer waits out a COOLDOWN of 2000 cycles, and checks that the commit completes and the stream
-flows without waiting for that layer.
+flows without waiting for that layer. ``word_kept_running`` queues a layer that shares two
+generators with a running layer of 3000 cycles, with the budget exactly on its GK while 2000 cycles
+are left, one LSB under it, and on GK again with under 150 cycles left, where G is due.
 
 Path check
 ----------
@@ -102,6 +115,14 @@ replayed in its decision cycle, the cycle before it shows, and a trip in its set
 before ``gen_drive_en`` falls. Within a cycle the starts, ends, trips and logged aborts come
 first, then a flush, then the decisions and then the beats, so a beat accepted in the flush cycle
 is flushed.
+
+With ``MPC_KEPT_CHARGE`` the path check also compares GK and the reach of every record with the
+reference and matches each ``adm_charge_valid`` to the admit bit of its descriptor within eight
+cycles. An admit bit rises within eight cycles of the first cycle of its evaluation, so the charge
+rule is read in the cycles from nine to two cycles before the bit, and no earlier than the record or
+the decisions of the layers ahead. A charge that neither G nor GK explains under the rule in one of
+those cycles fails the test. The last layer of an epoch that ends without a reset stays the
+previous layer of the next epoch's first layer.
 
 The reference gives every layer that takes a descriptor its fate:
 
@@ -195,6 +216,39 @@ four cycles later. The checker reads the entries as the testbench pops them over
 log is absent, lost entries or is not read, such a layer is counted as not verifiable, and the
 count is printed when the simulation ends.
 
+Charge monitor
+--------------
+
+``charge_monitor`` runs in every top-level test. It applies the rule of "Bias charged to a layer"
+to ``gen_power_en`` in every cycle: a powered generator is charged to the oldest admitted layer
+that uses it and that did not end, stop or get discarded more than two cycles before. A layer's
+wakes are taken to begin with its admit bit. A layer's generators are the channels of its pulses
+as they were accepted, and its record is matched to them by tag. The charge is summed per layer
+and stage in units of 2^-8 with the active biases, which the monitor follows from the APB writes
+and the copy of the estimate group. Once the layer's descriptor is freed and its last charged
+cycle has passed, the sum must not exceed 256 times the estimate reported on ``adm_charge_bias``.
+A layer that is live across a trip, a reset or a copy that changes a bias or LEAD is not checked,
+and the numbers of checked and skipped layers are printed when the simulation ends.
+
+The sweep tests measure the kept estimate on dense schedules. ``sweep_shared16`` and
+``sweep_shared64`` queue 120 layers of 64 to 256 cycles on the same 16 or 64 generators, with
+bias well above the pulse energy and stage 3 without bias. Over each sweep the charged estimates
+of a stage must stay within 1.25 times the bias that entered D from the first wake to two windows
+after the last end. A second sweep runs at budgets taken from the G and GK formulas: each budget
+is the worst projection that GK allows with eight layers owed and the remainders of three freed
+ones, above a bound of M + D for both sections decaying by half per window. The full G of seven
+queued layers must exceed it for some layers, every layer must be admitted without a deferral, and
+M + D must stay below 80% of each budget. ``sweep_alternate`` alternates two disjoint pools, so
+every layer wakes its generators, at budgets that admit about one layer at a time.
+
+The ``kept_*`` tests run the edge cases of the bias bound with a previous layer that shares
+generators, so the kept estimate is charged, and check the charge of each such layer against GK
+computed from the formulas. ``kept_wake_overlap`` and ``kept_layer_change`` are the kept forms of
+``word_wake_overlap_edge`` and ``word_layer_change_edge``. ``kept_end_admit`` admits a layer behind
+a queued one around the last cycle of the running layer, ``kept_discard_ahead`` discards the queued
+layer by a flush or a trip a few cycles after the decision on the layer behind it, and
+``kept_trip_wake`` sweeps a trip over the wake burst of a layer that keeps half its generators.
+
 Cover points
 ------------
 
@@ -223,6 +277,9 @@ Each cover point below is the case of the directed tests named beside it.
      - ``word_budget_mid_layer``, ``commit_mid_layer``, ``word_commit_mid_window``
    * - deferrals running out into an abort
      - ``word_defer_abort``
+   * - the kept estimate charged behind a running layer that shares generators, and G when that
+       layer is about to end
+     - ``word_kept_running``
    * - a trip in the middle of a wake burst and from every other state
      - ``trip_droop``, ``trip_overcurrent``, ``trip_therm``
    * - reset in mid-traffic with an APB access and a beat in the first cycle after reset
