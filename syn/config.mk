@@ -31,6 +31,8 @@ export PRE_FLOORPLAN_TCL = $(abspath $(dir $(DESIGN_CONFIG))floorplan_dont_use.t
 # at BC. The margin covers that change alone, because the SDC carries the hold uncertainty.
 export HOLD_SLACK_MARGIN = 8
 
+export POST_DETAIL_ROUTE_TCL = $(abspath $(dir $(DESIGN_CONFIG))route_again.tcl)
+
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))pnr_slack.tcl)
 
 export NUM_CORES := $(shell nproc)
