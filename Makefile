@@ -3,7 +3,7 @@ include tools/tools.mk
 BUILDS := rtl/mpc.f rtl/mpc_no_section2.f rtl/mpc_no_trim.f rtl/mpc_no_log.f
 TEST_LISTS ?= $(filter-out dv/tests_long.list,$(wildcard dv/*.list)) $(wildcard dv/unit/*/tests.list)
 ROUTED_NETLIST := build/pnr/results/asap7/mpc_top/base/6_final.v
-GLS_TESTS ?= smoke back_to_back trip_droop reset_traffic
+GLS_TESTS ?= smoke back_to_back trip_droop reset_traffic random_mixed_701 collide_trip_wake
 
 .PHONY: all ci lint elab test test-long coverage formal synth pnr eqcheck gls mutants clean
 
