@@ -73,11 +73,10 @@ models as G does. The previous layer of the stream is read for the charge rule i
 each sample cycle that the evaluation allows, with the admit and discard bits as they show, and a
 discard between its cause and its bit allows either estimate. An evaluation is projected with every
 estimate the rule allows, and an admission with the charge it made. That charge must equal G or GK
-of its layer as the rule allows in one of those cycles, and the owed energy takes it. The testbench
-reads ``est_rec_kept``, ``est_rec_reach`` and ``adm_charge_*`` only with the define
-``MPC_KEPT_CHARGE``, which also writes them to the trace as two more record fields, a ``charge``
-line per charge and the option ``kept``. A trace without that option is checked with G charged at
-every evaluation.
+of its layer as the rule allows in one of those cycles, and the owed energy takes it. The trace
+carries ``est_rec_kept`` and ``est_rec_reach`` as two more record fields, a ``charge`` line per
+charge and the option ``kept``. A trace without that option is checked with G charged at every
+evaluation.
 
 A reset splits the trace. TIME starts again from zero, and the checker starts every model again
 from the reset values. The part before the reset is checked up to it without LIFETIME, and a
@@ -116,9 +115,9 @@ before ``gen_drive_en`` falls. Within a cycle the starts, ends, trips and logged
 first, then a flush, then the decisions and then the beats, so a beat accepted in the flush cycle
 is flushed.
 
-With ``MPC_KEPT_CHARGE`` the path check also compares GK and the reach of every record with the
-reference and matches each ``adm_charge_valid`` to the admit bit of its descriptor within eight
-cycles. An admit bit rises within eight cycles of the first cycle of its evaluation, so the charge
+The path check also compares GK and the reach of every record with the reference and matches
+each ``adm_charge_valid`` to the admit or discard bit of its descriptor within eight cycles. It
+takes an admit bit to rise within eight cycles of the first cycle of its evaluation, so the charge
 rule is read in the cycles from nine to two cycles before the bit, and no earlier than the record or
 the decisions of the layers ahead. A charge that neither G nor GK explains under the rule in one of
 those cycles fails the test. The last layer of an epoch that ends without a reset stays the
