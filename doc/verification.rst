@@ -69,13 +69,17 @@ every cycle after the first admission for M + D + O <= BUDGET, with the publishe
 D and the earliest O.
 
 Each record also carries the kept estimate GK and the reach LEAD + V + 24, which must match the
-models as G does. The previous layer of the stream is read for the charge rule in the cycle before
-each sample cycle that the evaluation allows, with the admit and discard bits as they show, and a
-discard between its cause and its bit allows either estimate. An evaluation is projected with every
-estimate the rule allows, and an admission with the charge it made. That charge must equal G or GK
-of its layer as the rule allows in one of those cycles, and the owed energy takes it. The trace
-carries ``est_rec_kept`` and ``est_rec_reach`` as two more record fields, a ``charge`` line per
-charge and the option ``kept``. A trace without that option is checked with G charged at every
+models as G does. A charge shows one cycle before its admit bit, which rises six cycles after the
+first cycle of the admitting evaluation. The previous layer of the stream is read for the charge
+rule in that first cycle, with the admit and discard bits as they show, and the charge must equal
+the one estimate the rule gives there. A charge without an admit bit must belong to a layer whose
+discard bit shows within eight cycles of it. Its rule is read five cycles before the charge, and
+its bias stays owed until the layer is freed. Only a discard of the previous layer between its
+cause and its bit allows either estimate, because the trace does not show when admission takes
+the discard. A deferral or abort is projected with every estimate the rule allows in the cycle
+before each sample cycle that the evaluation allows, and an admission with the charge it made.
+The trace carries ``est_rec_kept`` and ``est_rec_reach`` as two more record fields, a ``charge``
+line per charge and the option ``kept``. A trace without that option is checked with G charged at every
 evaluation.
 
 A reset splits the trace. TIME starts again from zero, and the checker starts every model again
@@ -115,12 +119,13 @@ before ``gen_drive_en`` falls. Within a cycle the starts, ends, trips and logged
 first, then a flush, then the decisions and then the beats, so a beat accepted in the flush cycle
 is flushed.
 
-The path check also compares GK and the reach of every record with the reference and matches
-each ``adm_charge_valid`` to the admit or discard bit of its descriptor within eight cycles. It
-takes an admit bit to rise within eight cycles of the first cycle of its evaluation, so the charge
-rule is read in the cycles from nine to two cycles before the bit, and no earlier than the record or
-the decisions of the layers ahead. A charge that neither G nor GK explains under the rule in one of
-those cycles fails the test. The last layer of an epoch that ends without a reset stays the
+The path check also compares GK and the reach of every record with the reference. Every admit
+bit must follow an ``adm_charge_valid`` of its descriptor by one cycle, and the charge rule is read
+six cycles before the bit, in the first cycle of the admitting evaluation. A charge without an
+admit bit is matched to a discard bit of its descriptor within eight cycles, because the discard
+won over the admit, and its rule is read five cycles before the charge. The charge must be the
+estimate that the rule gives in that cycle. A discard of the previous layer between its cause and
+its bit allows either estimate, because the testbench cannot see when admission takes it. The last layer of an epoch that ends without a reset stays the
 previous layer of the next epoch's first layer.
 
 The reference gives every layer that takes a descriptor its fate:

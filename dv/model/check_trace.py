@@ -35,7 +35,10 @@ REEVAL_SLACK = FIRST_DECISION + DECISION_COPY
 HOLD_DELAY = 8
 RELEASE_DELAY = 10
 FREE_SLACK = 2
-# a charge is matched to an admit bit at most this far from it
+# charge rule timing, from the first cycle of the admitting evaluation
+ADMIT_DELAY = 6
+CHARGE_DELAY = 5
+# discard bit of a layer whose charge lost its admit to the discard
 CHARGE_REACH = 8
 STAGES = range(word.NUM_STAGES)
 
@@ -654,6 +657,13 @@ class Checker:
         else:
             model = Owed([0.0] * 4 if floating else [0] * 4, 1, -FREE_SLACK - 1)
         for layer in t.layers:
+            if layer.admit_time is None and layer.charge_lost is not None:
+                time, value, value_real = layer.charge_lost
+                model.admit(time + 1, layer.index, [0.0] * 4 if floating else [0] * 4,
+                            value_real if floating else value)
+                if layer.free is not None:
+                    model.free(layer.index, layer.free[1] if late else layer.free[0])
+                continue
             if layer.admit_time is None:
                 continue
             model.admit(layer.admit_time, layer.index,
@@ -748,7 +758,8 @@ class Checker:
 
     def charge_options(self, layer, cycle):
         # GK (True) or G (False) as the rule reads the previous layer in one cycle. A discard
-        # between its cause and its bit allows both.
+        # of that layer between its cause and its bit allows both, because the trace does not
+        # show when admission takes it.
         if not self.kept_rule or layer.index == 0:
             return {False}
         earlier = self.trace.layers[layer.index - 1]
@@ -768,9 +779,11 @@ class Checker:
 
     def sample_options(self, layer, sample, admit=False):
         # The rule is read in the cycle before M, D and O are taken, and an admit is held to
-        # the charge it made.
+        # the charge it made or to the rule in its first cycle.
         if admit and layer.charge_seen is not None:
             return {layer.charge_kept}
+        if admit:
+            return self.charge_options(layer, layer.admit_time - ADMIT_DELAY)
         return self.charge_options(layer, sample - 1)
 
     def evaluation_windows(self):
@@ -792,53 +805,60 @@ class Checker:
             if settled is not None:
                 ahead_settled = max(ahead_settled, settled)
 
+    def check_charge_rule(self, layer, time, value, how):
+        first = time - CHARGE_DELAY
+        options = self.charge_options(layer, first)
+        if value == layer.kept and True in options:
+            return True
+        if value != layer.bias or False not in options:
+            self.report.fail("charge rule", "%s %s charged %s in cycle %d, G %s, GK %s, the "
+                             "rule allows %s in cycle %d" %
+                             (layer.name(), how, value, time, layer.bias, layer.kept,
+                              " or ".join("GK" if o else "G" for o in sorted(options)), first))
+            return value == layer.kept
+        return False
+
     def check_charges(self):
         t = self.trace
         matched = set()
         for layer in t.layers:
             layer.charge_seen = None
+            layer.charge_lost = None
             if layer.admit_time is None:
                 continue
-            found = None
-            for k, (time, desc, value) in enumerate(t.charges):
-                distance = abs(time - layer.admit_time)
-                if k in matched or desc != layer.desc or distance > CHARGE_REACH:
-                    continue
-                if found is None or distance < abs(t.charges[found][0] - layer.admit_time):
-                    found = k
-            number = next(n for n, item in enumerate(layer.evaluations) if item[1] == "admit")
-            lower, upper = layer.windows[number]
-            options = set()
-            for sample in range(lower, upper + 1):
-                options |= self.charge_options(layer, sample - 1)
+            due = layer.admit_time - ADMIT_DELAY + CHARGE_DELAY
+            found = next((k for k, (time, desc, _) in enumerate(t.charges)
+                          if k not in matched and desc == layer.desc and time == due), None)
             if found is None:
-                if self.kept_rule and not (t.cut and layer.admit_time + CHARGE_REACH >= t.done):
-                    self.report.fail("charge", "no charge for %s admitted in cycle %d" %
-                                     (layer.name(), layer.admit_time))
-                if options == {True}:
+                if self.kept_rule:
+                    self.report.fail("charge", "no charge for %s in cycle %d, admitted in cycle %d"
+                                     % (layer.name(), due, layer.admit_time))
+                if self.charge_options(layer, layer.admit_time - ADMIT_DELAY) == {True}:
                     layer.charged = layer.kept
                     layer.charge_kept = True
             else:
                 matched.add(found)
                 time, _, value = t.charges[found]
                 layer.charge_seen = time
-                if value == layer.kept and True in options:
-                    layer.charge_kept = True
-                elif value != layer.bias or False not in options:
-                    self.report.fail("charge rule", "%s charged %s in cycle %d, G %s, GK %s, the "
-                                     "rule allows %s over samples %d to %d" %
-                                     (layer.name(), value, time, layer.bias, layer.kept,
-                                      " or ".join("GK" if o else "G" for o in sorted(options)),
-                                      lower, upper))
-                    layer.charge_kept = value == layer.kept
+                layer.charge_kept = self.check_charge_rule(layer, time, value, "admitted")
                 layer.charged = value
             if layer.charge_kept and layer.kept != layer.bias:
                 self.charges_kept += 1
             layer.charged_real = layer.kept_real if layer.charge_kept else layer.bias_real
-        for k, (time, desc, _) in enumerate(t.charges):
-            if k not in matched and not (t.cut and time + CHARGE_REACH >= t.done):
-                self.report.fail("charge", "charge on descriptor %d in cycle %d with no admit bit" %
-                                 (desc, time))
+
+        # a discard that wins over the admit in its cycle still leaves the charge in OB
+        for k, (time, desc, value) in enumerate(t.charges):
+            if k in matched or (t.cut and time + CHARGE_REACH >= t.done):
+                continue
+            layer = next((l for l in t.layers if l.desc == desc and l.admit_time is None and
+                          l.discard_time is not None and
+                          abs(l.discard_time - time) <= CHARGE_REACH), None)
+            if layer is None:
+                self.report.fail("charge", "charge on descriptor %d in cycle %d with no admit or "
+                                 "discard bit" % (desc, time))
+                continue
+            kept = self.check_charge_rule(layer, time, value, "discarded")
+            layer.charge_lost = (time, value, layer.kept_real if kept else layer.bias_real)
 
     def check_admission(self):
         t = self.trace

@@ -1068,6 +1068,14 @@ def test_checker_kept_charge():
     assert kept[0] < full[0]
     report = trace.check(120)
     assert "charge rule" in report.counts, report.counts
+    # the rule is read in cycle 52, six before the admit bit, where tag 1 has L - 12 cycles
+    # left against the reach of 152
+    report = kept_trace(first_length=164)[0].check(120)
+    assert report.total() == 0, report.failures
+    report = kept_trace(first_length=164, second_charge="full")[0].check(120)
+    assert "charge rule" in report.counts, report.counts
+    report = kept_trace(first_length=163)[0].check(120)
+    assert "charge rule" in report.counts, report.counts
     report = kept_trace(kept_error=1)[0].check(120)
     assert list(report.counts) == ["kept exact"], report.counts
     report = kept_trace(reach_error=-1)[0].check(120)

@@ -712,9 +712,10 @@ package mpc_ref_pkg;
     return lane;
   endfunction
 
-  // The charge rule as it can have read the previous layer in one cycle, from the decision bits as
-  // they show. Bit 1 allows GK and bit 0 allows G; a discard between its cause and its bit allows
-  // both. A previous layer of an earlier epoch has ended.
+  // The charge rule read from the previous layer in one cycle, bit 1 for GK and bit 0 for G. A
+  // discard of that layer whose bit has not shown yet allows both, because the testbench dates
+  // the cause and the bit but cannot see when admission takes the discard in between. A previous
+  // layer of an earlier epoch has ended.
   function automatic logic [1:0] charge_options(input int index, input longint cycle);
     ref_layer_t earlier;
     longint discard_seen;

@@ -54,11 +54,11 @@ int             trips_seen;
 // stop to drive fall
 localparam int TRIP_REACH = 4;
 
-// An admit bit rises within 8 cycles of the first cycle of its evaluation, which takes M, D and
-// O no later than the cycle before the bit, so the charge rule is read in one of the cycles from
-// the bit minus 9 to the bit minus 2, and the charge is matched to an admit bit this close.
-localparam int CHARGE_EARLIEST = 9;
-localparam int CHARGE_LATEST = 2;
+// charge rule timing, from the first cycle of the admitting evaluation
+localparam int ADMIT_DELAY = 6;
+localparam int CHARGE_DELAY = 5;
+
+// discard bit of a layer whose charge lost its admit to the discard
 localparam int CHARGE_REACH = 8;
 
 logic [7:0] admit_prev = '0;
@@ -731,8 +731,20 @@ task automatic check_log(input bit whole);
   if (trips != trips_seen) fail($sformatf("%0d trip entries for %0d trips", trips, trips_seen));
 endtask
 
-// each admitted layer's charge against the rule, read from its previous layer in the cycles
-// before the evaluation
+// each charge against the rule, read from the previous layer in the evaluation's first cycle
+task automatic check_charge_rule(input int layer, input charge_seen_t charge, input string how);
+  ref_layer_t item;
+  longint first;
+  logic [1:0] options;
+  item = mpc_ref_pkg::layers[layer];
+  first = charge.cycle - CHARGE_DELAY;
+  options = mpc_ref_pkg::charge_options(layer, first);
+  if (!((charge.bias == 192'(item.kept) && options[1]) || (charge.bias == 192'(item.bias) && options[0])))
+    fail($sformatf("%s %s charged 0x%h in cycle %0d, G 0x%h, GK 0x%h, the rule allows %s in cycle %0d",
+                   layer_name(layer), how, charge.bias, charge.cycle, 192'(item.bias), 192'(item.kept),
+                   options == 2'b11 ? "either" : options[1] ? "GK" : "G", first));
+endtask
+
 task automatic check_charges(input longint cut);
   bit matched[];
   matched = new[charges_seen.size()];
@@ -740,65 +752,42 @@ task automatic check_charges(input longint cut);
     ref_layer_t item;
     int desc;
     int found;
-    longint nearest;
-    longint first;
-    longint last;
-    logic [1:0] options;
-    logic [191:0] charged;
     item = mpc_ref_pkg::layers[i];
     if (item.admit_cycle < 0) continue;
     desc = (mpc_ref_pkg::desc_base + item.index) % 8;
     found = -1;
-    nearest = CHARGE_REACH + 1;
-    foreach (charges_seen[k]) begin
-      longint distance;
-      if (matched[k] || charges_seen[k].desc != desc || charges_seen[k].cycle >= cut) continue;
-      distance = charges_seen[k].cycle - item.admit_cycle;
-      if (distance < 0) distance = -distance;
-      if (distance < nearest) begin
+    foreach (charges_seen[k])
+      if (!matched[k] && charges_seen[k].desc == desc &&
+          charges_seen[k].cycle == item.admit_cycle - ADMIT_DELAY + CHARGE_DELAY)
         found = k;
-        nearest = distance;
-      end
-    end
     if (found < 0) begin
-      if (item.admit_cycle + CHARGE_REACH < cut)
-        fail($sformatf("no charge for %s admitted in cycle %0d", layer_name(i), item.admit_cycle));
+      fail($sformatf("no charge for %s in cycle %0d, admitted in cycle %0d", layer_name(i),
+                     item.admit_cycle - ADMIT_DELAY + CHARGE_DELAY, item.admit_cycle));
       continue;
     end
     matched[found] = 1'b1;
-    charged = charges_seen[found].bias;
-    mpc_ref_pkg::layers[i].charged = charged;
-
-    // no evaluation takes M, D and O before the record or before the layers ahead are decided
-    first = item.admit_cycle - CHARGE_EARLIEST;
-    if (item.record >= 0 && mpc_ref_pkg::records[item.record].cycle - 1 > first)
-      first = mpc_ref_pkg::records[item.record].cycle - 1;
-    for (int j = 0; j < i; j++) if (decided_cycle(j) > first) first = decided_cycle(j);
-    last = item.admit_cycle - CHARGE_LATEST;
-    options = '0;
-    for (longint c = first; c <= last; c++) options |= mpc_ref_pkg::charge_options(i, c);
-    if (!((charged == 192'(item.kept) && options[1]) || (charged == 192'(item.bias) && options[0])))
-      fail($sformatf("%s charged 0x%h in cycle %0d, G 0x%h, GK 0x%h, the rule allows %s in cycles %0d to %0d",
-                     layer_name(i), charged, charges_seen[found].cycle, 192'(item.bias),
-                     192'(item.kept), options == 2'b11 ? "either" : options[1] ? "GK" : "G",
-                     first, last));
+    mpc_ref_pkg::layers[i].charged = charges_seen[found].bias;
+    check_charge_rule(i, charges_seen[found], "admitted");
   end
+
   // a discard that wins over the admit in its cycle still leaves the charge in OB
   foreach (charges_seen[k]) begin
-    bit discarded;
+    int layer;
     if (matched[k] || charges_seen[k].cycle + CHARGE_REACH >= cut) continue;
-    discarded = 1'b0;
+    layer = -1;
     foreach (mpc_ref_pkg::layers[i]) begin
       longint distance;
       if (mpc_ref_pkg::layers[i].admit_cycle >= 0 || mpc_ref_pkg::layers[i].discard_cycle < 0) continue;
       if ((mpc_ref_pkg::desc_base + mpc_ref_pkg::layers[i].index) % 8 != charges_seen[k].desc) continue;
       distance = charges_seen[k].cycle - mpc_ref_pkg::layers[i].discard_cycle;
       if (distance < 0) distance = -distance;
-      if (distance <= CHARGE_REACH) discarded = 1'b1;
+      if (distance <= CHARGE_REACH) layer = i;
     end
-    if (!discarded)
+    if (layer < 0)
       fail($sformatf("charge on descriptor %0d in cycle %0d with no admit or discard bit",
                      charges_seen[k].desc, charges_seen[k].cycle));
+    else
+      check_charge_rule(layer, charges_seen[k], "discarded");
   end
 endtask
 

@@ -61,17 +61,47 @@ bit         collide_in_layer = 1'b0;
 
 // A flush or trip abort of the layer under evaluation in its decision cycle cancels the decision
 // and hides its outcome. A cancelled evaluation is taken as a budget abort only when it must
-// fail at DEFER_MAX: its own E + G is over a budget and its deferrals have reached DEFER_MAX.
-logic [E_W:0]   collide_need[8][NUM_STAGES];
+// fail at DEFER_MAX: its own E plus the estimate it charges is over a budget and its deferrals
+// have reached DEFER_MAX.
+// The charge rule is read in the evaluation's first cycle, from the previous descriptor in the
+// ring. The cycles left of that layer are kept and compared with the reach once the record is
+// in, because the record can show a cycle after the evaluation starts.
+localparam longint COLLIDE_NOT_STARTED = 64'h7FFF_FFFF;
+
+logic [NUM_STAGES*E_W-1:0] collide_pulse[8];
+logic [NUM_STAGES*E_W-1:0] collide_full[8];
+logic [NUM_STAGES*E_W-1:0] collide_kept[8];
+int             collide_reach[8];
+bit             collide_started[8];
+longint         collide_prev_left[8];
 int             collide_deferrals[8];
 logic [DEFER_W-1:0] collide_defer_max_shadow = RESET_DEFER_MAX;
 logic [DEFER_W-1:0] collide_defer_max = RESET_DEFER_MAX;
+int             collide_kept_charges = 0;
+int             collide_charge_mismatches = 0;
+int             collide_cancels = 0;
+int             collide_cancels_kept = 0;
+int             collide_budget_cancels = 0;
+
+initial foreach (collide_prev_left[d]) collide_prev_left[d] = -1;
+
+function automatic bit collide_charges_kept(input int desc);
+  return collide_prev_left[desc] >= longint'(collide_reach[desc]);
+endfunction
+
+function automatic logic [NUM_STAGES*E_W-1:0] collide_charge(input int desc);
+  return collide_charges_kept(desc) ? collide_kept[desc] : collide_full[desc];
+endfunction
 
 function automatic bit collide_must_abort(input int desc);
+  logic [NUM_STAGES*E_W-1:0] charge;
   bit over;
+  charge = collide_charge(desc);
   over = 1'b0;
   for (int s = 0; s < NUM_STAGES; s++)
-    if (collide_need[desc][s] > {1'b0, `MPC_RTL.u_admission.u_sva.reg_budget[E_W*s+:E_W]}) over = 1'b1;
+    if ({1'b0, collide_pulse[desc][E_W*s+:E_W]} + {1'b0, charge[E_W*s+:E_W]} >
+        {1'b0, `MPC_RTL.u_admission.u_sva.reg_budget[E_W*s+:E_W]})
+      over = 1'b1;
   return over && collide_deferrals[desc] >= int'(collide_defer_max);
 endfunction
 
@@ -79,6 +109,8 @@ always @(posedge clk) begin
   if (in_reset) begin
     collide_defer_max_shadow = RESET_DEFER_MAX;
     collide_defer_max = RESET_DEFER_MAX;
+    foreach (collide_started[d]) collide_started[d] = 1'b0;
+    foreach (collide_prev_left[d]) collide_prev_left[d] = -1;
   end else begin
     logic [7:0] evaluated;
     logic [7:0] discarded;
@@ -87,13 +119,45 @@ always @(posedge clk) begin
     if (`MPC_RTL.u_admission.u_sva.adm_dec_req === 1'b1 && `MPC_RTL.u_admission.u_sva.adm_admit_any !== 1'b1 &&
         (evaluated & discarded) == '0)
       for (int d = 0; d < 8; d++) if (evaluated[d] === 1'b1) collide_deferrals[d]++;
+
+    // records
     if (u_dut.est_rec_valid === 1'b1) begin
       int d;
       d = int'(u_dut.est_rec_desc);
       collide_deferrals[d] = 0;
-      for (int s = 0; s < NUM_STAGES; s++)
-        collide_need[d][s] = {1'b0, u_dut.est_rec_pulse[E_W*s+:E_W]} + {1'b0, u_dut.est_rec_bias[E_W*s+:E_W]};
+      collide_started[d] = 1'b0;
+      collide_pulse[d] = u_dut.est_rec_pulse;
+      collide_full[d] = u_dut.est_rec_bias;
+      collide_kept[d] = u_dut.est_rec_kept;
+      collide_reach[d] = int'(u_dut.est_rec_reach);
     end
+    if (u_dut.pb_start_valid === 1'b1) collide_started[int'(u_dut.pb_start_desc)] = 1'b1;
+
+    // charge rule in the first cycle
+    if (`MPC_RTL.u_admission.u_sva.adm_eval_start === 1'b1) begin
+      int d;
+      int p;
+      d = int'(`MPC_RTL.u_admission.u_sva.adm_head_q);
+      p = (d + 7) % 8;
+      if (u_dut.adm_admit[p] !== 1'b1 || u_dut.adm_discard[p] === 1'b1) collide_prev_left[d] = -1;
+      else if (`MPC_RTL.u_playback.u_sva.pb_running === 1'b1 && int'(`MPC_RTL.u_playback.u_sva.pb_run_desc) == p)
+        collide_prev_left[d] = longint'(`MPC_RTL.u_playback.u_sva.pb_remain) + 1;
+      else if (collide_started[p]) collide_prev_left[d] = -1;
+      else collide_prev_left[d] = COLLIDE_NOT_STARTED;
+    end
+
+    // a completed evaluation shows its charge
+    if (u_dut.adm_charge_valid === 1'b1) begin
+      int d;
+      d = int'(u_dut.adm_charge_desc);
+      if (u_dut.adm_charge_bias !== collide_charge(d)) begin
+        collide_charge_mismatches++;
+        fail($sformatf("descriptor %0d charged 0x%h, the rule in the first cycle of its evaluation gives %s 0x%h",
+                       d, u_dut.adm_charge_bias, collide_charges_kept(d) ? "GK" : "G", collide_charge(d)));
+      end
+      if (collide_charges_kept(d)) collide_kept_charges++;
+    end
+
     if (`MPC_RTL.u_admission.u_sva.adm_commit_go === 1'b1) collide_defer_max = collide_defer_max_shadow;
     if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 && pslverr !== 1'b1 &&
         {paddr[11:2], 2'b00} == ADDR_DEFER_MAX && pstrb[0])
@@ -125,7 +189,15 @@ always @(posedge clk) begin
     budget_cancelled = 1'b0;
     if ((flush || trip_abort) && `MPC_RTL.u_admission.u_sva.adm_eval_s4 === 1'b1 &&
         `MPC_RTL.u_admission.u_sva.adm_dec_req !== 1'b1)
-      for (int d = 0; d < 8; d++) if (evaluated_discard[d] === 1'b1 && collide_must_abort(d)) budget_cancelled = 1'b1;
+      for (int d = 0; d < 8; d++) begin
+        if (evaluated_discard[d] !== 1'b1) continue;
+        collide_cancels++;
+        if (collide_charges_kept(d) && collide_kept[d] != collide_full[d]) collide_cancels_kept++;
+        if (collide_must_abort(d)) begin
+          budget_cancelled = 1'b1;
+          collide_budget_cancels++;
+        end
+      end
     budget_abort = budget_abort || budget_cancelled;
 
     // counter write against its increment, in the event cycle and the one after
@@ -231,6 +303,8 @@ final begin
     text = "";
     foreach (collide_end_admit_offset[o]) text = {text, $sformatf(" %0d:%0d", o, collide_end_admit_offset[o])};
     $display("collision end against admit bit, offset:count%s", text);
+    $display("collision charges on GK %0d, cancelled evaluations %0d (%0d on a GK below G), judged budget aborts %0d",
+             collide_kept_charges, collide_cancels, collide_cancels_kept, collide_budget_cancels);
   end
 end
 

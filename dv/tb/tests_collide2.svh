@@ -342,6 +342,7 @@ typedef struct {
   bit use_trip;
   int flush_step;
   int trip_step;
+  bit kept;
 } c2_case_t;
 
 typedef struct {
@@ -352,6 +353,52 @@ typedef struct {
   bit     budget_counted;
   bit     admitted;
 } c2_result_t;
+
+// A runs long with no stage 0 bias in its estimate, and B then shares its generator 1 under a
+// large stage 0 bias. The budget lies one LSB under E + G of B, so B passes only on GK. A long
+// LEAD keeps G - GK of B above the bias A burns after the commit, and full decay keeps the heat
+// of earlier attempts out of M.
+localparam int C2_KEPT_LEAD = 1000;
+localparam int C2_KEPT_LENGTH = C2_KEPT_LEAD + 300;
+
+logic [47:0] c2_kept_limit;
+
+task automatic c2_kept_ahead();
+  set_bias(0, 0, 16'd0);
+  set_lead(16'(C2_KEPT_LEAD));
+  reg_write(stage_addr(0, OFS_C1), 32'hFFFF_FFFF);
+  set_budget(0, E_MAX);
+  commit();
+endtask
+
+task automatic c2_kept_budget();
+  word_pulse_t layer[$];
+  logic [47:0] full[4];
+  logic [47:0] kept[4];
+  layer.push_back(word_pulse(1, 16'h2000, 4, 2));
+  set_bias(0, 0, 16'hFFFF);
+  sweep_estimate(sweep_mask(layer), 64'h1E, 20, C2_KEPT_LENGTH, full, kept);
+  c2_kept_limit = mpc_ref_pkg::add48(word_layer_energy(0, layer), full[0]) - 48'd1;
+  set_budget(0, c2_kept_limit);
+  commit();
+endtask
+
+// the record of B must put the budget between E + GK and E + G
+function automatic void c2_kept_check(input int tag);
+  int found;
+  logic [E_W:0] pulse;
+  found = -1;
+  foreach (records_seen[i]) if (records_seen[i].tag == 16'(tag)) found = i;
+  if (found < 0) begin
+    fail($sformatf("no record of layer %0d", tag));
+    return;
+  end
+  pulse = {1'b0, records_seen[found].pulse[E_W-1:0]};
+  if (pulse + {1'b0, records_seen[found].kept[E_W-1:0]} > {1'b0, c2_kept_limit} ||
+      pulse + {1'b0, records_seen[found].bias[E_W-1:0]} <= {1'b0, c2_kept_limit})
+    fail($sformatf("stage 0 budget %0d not between E + GK %0d and E + G %0d of layer %0d", c2_kept_limit,
+                   pulse + records_seen[found].kept[E_W-1:0], pulse + records_seen[found].bias[E_W-1:0], tag));
+endfunction
 
 // A runs long on cheap channels in shot S, and B, one pulse, arrives in shot S or S + 1 behind
 // it. calib is the cycle of B's decision from the push of its header, and the flush and trip are
@@ -384,11 +431,13 @@ task automatic c2_abort_attempt(input c2_case_t item, input int calib, ref int s
   c2_read_counter(ADDR_CNT_ADMITTED, admitted_before);
   starts_before = starts_seen.size();
 
+  if (item.kept) c2_kept_ahead();
   push_shot(shot_a);
-  push_grid_layer(tag_a, 200, 8, '{1, 2, 3, 4}, 1, 20);
+  push_grid_layer(tag_a, item.kept ? C2_KEPT_LENGTH : 200, 8, '{1, 2, 3, 4}, 1, 20);
   wait_for_starts(starts_before + 1);
   if (!item.same_shot) push_shot(shot_b);
   wait_stream_drained();
+  if (item.kept) c2_kept_budget();
   wait_cycles(4);
 
   c2_clear_events();
@@ -403,6 +452,7 @@ task automatic c2_abort_attempt(input c2_case_t item, input int calib, ref int s
   join
   wait_cycles(30);
 
+  if (item.kept) c2_kept_check(tag_b);
   result.decision = c2_decisions.size() > 0 ? c2_decisions[0] : predicted;
   result.flush = c2_first(c2_flushes);
   result.trip = c2_first(c2_trip_sets);
@@ -440,14 +490,15 @@ task automatic c2_abort_attempt(input c2_case_t item, input int calib, ref int s
     fail($sformatf("%0d layers started in the attempt", starts_seen.size() - starts_before));
 endtask
 
-task automatic c2_calibrate(input bit costly, ref int shot, output int calib);
+task automatic c2_calibrate(input bit costly, ref int shot, output int calib, input bit kept = 1'b0);
   c2_case_t item;
   c2_result_t result;
-  item = '{costly, 1'b1, 1'b0, 1'b0, 0, 0};
+  item = '{costly, 1'b1, 1'b0, 1'b0, 0, 0, kept};
   c2_abort_attempt(item, 0, shot, result);
   if (c2_decisions.size() == 0) fail("no decision in the calibration");
   calib = int'(result.decision - result.push);
-  $display("%s layer decided %0d cycles after its header was pushed", costly ? "costly" : "cheap", calib);
+  $display("%s layer decided %0d cycles after its header was pushed", kept ? "kept" : costly ? "costly" : "cheap",
+           calib);
 endtask
 
 // sweeps one case over steps -3 to 3 of the swept event; counts how often each row rose
@@ -542,30 +593,46 @@ task automatic test_collide_abort_decisions();
 
   // flush or trip abort in the cycle of an admit or budget abort of a layer it discards; the
   // discard cancels the decision, so its cycle is taken from the calibration
-  c2_sweep("flush against admit", '{1'b0, 1'b1, 1'b1, 1'b0, 0, 0}, calib_cheap, 1'b0, shot,
+  c2_sweep("flush against admit", '{1'b0, 1'b1, 1'b1, 1'b0, 0, 0, 1'b0}, calib_cheap, 1'b0, shot,
            HIT_DISCARD_DECISION, exact, counted);
   c2_require_hit("flush in the cycle of an admit", exact > 0);
-  c2_sweep("flush against budget abort", '{1'b1, 1'b1, 1'b1, 1'b0, 0, 0}, calib_costly, 1'b0, shot,
+  c2_sweep("flush against budget abort", '{1'b1, 1'b1, 1'b1, 1'b0, 0, 0, 1'b0}, calib_costly, 1'b0, shot,
            HIT_DISCARD_DECISION, exact, counted);
   c2_require_hit("flush against a budget abort report (monitor)", counted > 0);
   c2_require_hit("flush in the cycle of a budget abort", exact > 0);
-  c2_sweep("trip against admit", '{1'b0, 1'b1, 1'b0, 1'b1, 0, 0}, calib_cheap, 1'b1, shot,
+  c2_sweep("trip against admit", '{1'b0, 1'b1, 1'b0, 1'b1, 0, 0, 1'b0}, calib_cheap, 1'b1, shot,
            HIT_DISCARD_DECISION, exact, counted);
   c2_require_hit("trip abort in the cycle of an admit", exact > 0);
   begin
     int base;
     base = c2_trip_budget;
-    c2_sweep("trip against budget abort", '{1'b1, 1'b1, 1'b0, 1'b1, 0, 0}, calib_costly, 1'b1, shot,
+    c2_sweep("trip against budget abort", '{1'b1, 1'b1, 1'b0, 1'b1, 0, 0, 1'b0}, calib_costly, 1'b1, shot,
              HIT_DISCARD_DECISION, exact, counted);
     c2_require_hit("trip abort in the cycle of a budget abort", exact > 0);
   end
 
   // abort report against an admit of the next shot, and against a record
-  c2_sweep("trip against admit of the next shot", '{1'b0, 1'b0, 1'b0, 1'b1, 0, 0}, calib_cheap, 1'b1, shot,
+  c2_sweep("trip against admit of the next shot", '{1'b0, 1'b0, 1'b0, 1'b1, 0, 0, 1'b0}, calib_cheap, 1'b1, shot,
            HIT_ABORT_ADMIT, exact, counted);
   c2_require_hit("abort against an admit (monitor)", counted > 0);
   c2_record_sweep(shot, hit);
   c2_require_hit("abort against a layer completing (monitor)", hit);
+
+  // flush against an admit on GK with the budget under E + G
+  begin
+    int calib_kept;
+    int cancels;
+    int judged;
+    c2_calibrate(1'b0, shot, calib_kept, 1'b1);
+    cancels = collide_cancels_kept;
+    judged = collide_budget_cancels;
+    c2_sweep("flush against admit on GK", '{1'b0, 1'b1, 1'b1, 1'b0, 0, 0, 1'b1}, calib_kept, 1'b0, shot,
+             HIT_DISCARD_DECISION, exact, counted);
+    c2_require_hit("flush cancelling an evaluation on a GK below G", collide_cancels_kept > cancels);
+    if (collide_budget_cancels != judged)
+      fail($sformatf("%0d cancelled evaluations within the budget on GK taken as budget aborts",
+                     collide_budget_cancels - judged));
+  end
 
   finish_path();
 endtask
@@ -645,17 +712,17 @@ task automatic test_collide_abort_pairs();
   c2_calibrate(1'b1, shot, calib_costly);
 
   // flush and trip abort, trip and budget abort of another shot, then all three
-  c2_sweep("flush and trip", '{1'b0, 1'b0, 1'b1, 1'b1, 3, 0}, calib_cheap, 1'b1, shot,
+  c2_sweep("flush and trip", '{1'b0, 1'b0, 1'b1, 1'b1, 3, 0, 1'b0}, calib_cheap, 1'b1, shot,
            HIT_FLUSH_TRIP_ABORT, exact, counted);
   c2_require_hit("flush and trip abort in one cycle (monitor)", counted > 0);
   begin
     int base;
     base = c2_trip_budget;
-    c2_sweep("trip and budget abort", '{1'b1, 1'b0, 1'b0, 1'b1, 0, 0}, calib_costly, 1'b1, shot,
+    c2_sweep("trip and budget abort", '{1'b1, 1'b0, 1'b0, 1'b1, 0, 0, 1'b0}, calib_costly, 1'b1, shot,
              HIT_DISCARD_DECISION, exact, counted);
     c2_require_hit("trip abort and budget abort in one cycle", c2_trip_budget > base);
     base = c2_three_aborts;
-    c2_sweep("flush, trip and budget abort", '{1'b1, 1'b0, 1'b1, 1'b1, 0, 0}, calib_costly, 1'b1, shot,
+    c2_sweep("flush, trip and budget abort", '{1'b1, 1'b0, 1'b1, 1'b1, 0, 0, 1'b0}, calib_costly, 1'b1, shot,
              HIT_THREE_ABORTS, exact, counted);
     c2_require_hit("flush, trip abort and budget abort in one cycle", exact > 0);
   end
