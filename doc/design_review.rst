@@ -438,8 +438,10 @@ reason for none, and the test or run that covers it.
      - minor
      - The specification states them: the admit bit rises six cycles after the evaluation's
        first cycle, and a layer next in line begins its wakes within four cycles, plus one for
-       each discarded layer ahead. The checker of the second found the extra cycle per
-       discarded layer, which the first wording missed.
+       each discarded layer ahead and, after a trip has restarted the walker, one for each begun
+       layer ahead that waits behind a layer still being granted wakes. The checker of the
+       second found both extra cycles, which the first wording missed, the second only in the
+       long random tests.
      - ``a_admit_after_start``, ``a_next_begins``
    * - K5
      - The kept argument gave a start gap of V + 10 - Lp for a running previous layer, where it is

@@ -609,8 +609,9 @@ Generators are power-gated while idle. A wake is a rising edge of ``gen_power_en
   admitted layer ahead that has not started, it is the running layer's end, or the current cycle
   when no layer runs. A layer next in line whose window is open begins its wakes within four cycles
   of the later of its admit bit and the cycle in which the layers ahead have all their wakes
-  granted, and one cycle later for each discarded layer that is ahead of it in that cycle, whether
-  or not that layer has been freed since. A layer admitted when every layer ahead of it has
+  granted, and one cycle later for each layer ahead of it in that cycle that is discarded, whether
+  or not it has been freed since, or that is admitted, has not started and follows a layer ahead
+  that is granted a wake in that cycle. A layer admitted when every layer ahead of it has
   started or been discarded, and whose expected start is then at most LEAD + 40 cycles away,
   begins its wakes in the cycle in which its admit bit rises, unless a trip or a discard of a
   layer that has not started falls in that cycle or the three before it, or a layer starts in

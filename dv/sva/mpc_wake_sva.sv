@@ -251,11 +251,12 @@ module mpc_wake_sva (
       1'b1 |=> ($past(begin_due) & ~wak_begun) == '0)
   else $error("a layer admitted next in line did not begin its wakes at its admission");
 
-  // a layer next in line whose window is open begins its wakes within four cycles, and one more
-  // for each layer discarded ahead of it when the wait began, of the later of its admit bit and the
-  // grant that completes the layers ahead. the window is judged against
-  // the latest start that the layers ahead can still make, each ready no sooner than the walker
-  // assumes and started by playback after its delay, so only windows surely open are checked.
+  // a layer next in line whose window is open begins its wakes within four cycles of the later of
+  // its admit bit and the grant that completes the layers ahead, and one more for each layer ahead
+  // of it when the wait began that is discarded or follows a layer granted a wake in that cycle.
+  // the window is judged against the latest start that the layers ahead can still make, each ready
+  // no sooner than the walker assumes and started by playback after its delay, so only windows
+  // surely open are checked.
   localparam int BEGIN_LIMIT = 4;
   localparam int READY_SLACK = 6;
   localparam int SETTLE_SLACK = 8;
@@ -360,20 +361,26 @@ module mpc_wake_sva (
   logic [NUM_DESC-1:0] next_late;
   int next_allowed[NUM_DESC];
 
-  // the walker steps over one discarded layer a cycle
+  // the walker steps over one discarded layer a cycle. after a trip or discard it folds the begun
+  // layers in again, one a cycle in stream order, so each layer behind the one whose last wake is
+  // in flight costs a cycle.
   function automatic int skipped_before(input int d);
     int skipped;
+    bit waking;
     skipped = 0;
+    waking = 1'b0;
     for (int k = 0; k < NUM_DESC; k++) begin
       int a;
       a = (int'(pb_head_desc) + k) % NUM_DESC;
       if (a == d) break;
-      if (wak_discarded[a] && !wak_started[a]) skipped++;
+      if (wak_started[a]) continue;
+      if (wak_discarded[a] || waking) skipped++;
+      if (!wak_discarded[a] && (mask_of(a) & ~wak_power) != '0) waking = 1'b1;
     end
     return skipped;
   endfunction
 
-  // count the discarded layers once, when the wait begins. playback frees them while the walker
+  // count the layers once, when the wait begins. playback frees the discarded ones while the walker
   // steps over them, so a count taken later misses the cycles already spent on them.
   always_comb begin
     for (int d = 0; d < NUM_DESC; d++) begin
