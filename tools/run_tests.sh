@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Runs the simulations listed in the test lists given as arguments with the simulator and prints one
 # closing line "N passed, N failed". A list line is:
-#   name  filelist  top  seed  [+plusarg ...] [random-init]
+#   name  filelist  top  seed  [+plusarg ...] [random-init | random-init:MODULE]
 # A test passes only when the simulator exits 0 and the log holds "TEST PASSED". A test that
 # dv/known_failures.txt lists for the simulator is printed as KNOWN and not counted.
 set -u
@@ -26,6 +26,8 @@ run_one() {
   for arg in "$@"; do
     if [ "$arg" = "random-init" ]; then
       extra+=(--two-state=random:"$seed" --two-state-module mpc_top)
+    elif [[ "$arg" == random-init:* ]]; then
+      extra+=(--two-state=random:"$seed" --two-state-module "${arg#random-init:}")
     else
       extra+=("$arg")
     fi
