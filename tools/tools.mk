@@ -15,8 +15,8 @@ sim_random_init = --two-state=random:$(1) --two-state-module mpc_top
 # $(call elab_check,FILELIST,TOP): refuse latches, loops, undriven and multiply driven nets
 elab_check = $(SYNTH_TOOL) lint --top $(2) --rules chip --no-latches -f $(1)
 
-# $(call synth_run,OUTDIR,FILELIST): synthesis at the slow corner, reports in OUTDIR
-synth_run = TMPDIR=/tmp $(SYNTH_TOOL) tools/synth.tcl $(1) $(2) > $(1)/synth.log 2>&1
+# $(call synth_run,OUTDIR,FILELIST[,TOP,SDC]): synthesis at the slow corner, reports in OUTDIR
+synth_run = TMPDIR=/tmp $(SYNTH_TOOL) tools/synth.tcl $(1) $(2) $(3) $(4) > $(1)/synth.log 2>&1
 
 # $(call pnr_run,CONFIG,OUTDIR): the OpenROAD flow to the final netlist and GDS, log in OUTDIR
 pnr_run = cd $(2) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
