@@ -48,7 +48,7 @@ synth:
 pnr: synth
 	@rm -rf build/pnr
 	@mkdir -p build/pnr
-	@$(call pnr_run,syn/config.mk,build/pnr) || { tail -20 build/pnr/flow.log; exit 1; }
+	@($(call pnr_run,syn/config.mk,build/pnr)) || { tail -20 build/pnr/flow.log; exit 1; }
 	@python3 syn/pnr_report.py build/pnr
 
 # synthesis and routed netlists against the RTL, macros compared at their pins

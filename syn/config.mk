@@ -20,8 +20,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 5 2
 export MACRO_PLACEMENT_TCL = $(abspath $(dir $(DESIGN_CONFIG))macro_place.tcl)
+
+# The rows stop 5 um short of the register files' pin edge. With 2 um the vertical wires along
+# the column had no room beside the pins and crossed over the macros to reach them.
+export MACRO_ROWS_HALO_X = 5
+export MACRO_ROWS_HALO_Y = 2
+export POST_PDN_TCL = $(abspath $(dir $(DESIGN_CONFIG))pin_edge_straps.tcl)
 
 # The floorplan step applies no do-not-use list of its own, and its timing repair picked cells
 # of the platform's list that no later step takes out again.
@@ -30,8 +36,6 @@ export PRE_FLOORPLAN_TCL = $(abspath $(dir $(DESIGN_CONFIG))floorplan_dont_use.t
 # Hold is last repaired on global routes, and the detailed routes take 5 to 7 ps of that slack
 # at BC. The margin covers that change alone, because the SDC carries the hold uncertainty.
 export HOLD_SLACK_MARGIN = 8
-
-export POST_DETAIL_ROUTE_TCL = $(abspath $(dir $(DESIGN_CONFIG))route_again.tcl)
 
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))pnr_slack.tcl)
 
