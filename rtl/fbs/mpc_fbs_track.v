@@ -37,7 +37,9 @@ module mpc_fbs_track (
   localparam QUEUE_SLOTS_W = QUEUE_DEPTH * SLOT_W;
   localparam QUEUE_STAMPS_W = QUEUE_DEPTH * TIME_W;
   localparam [TIME_W-1:0] LIMIT_RESET = 1;
-  localparam [TIME_W-1:0] OFFSET_BASE = 2;
+  localparam [TIME_W-1:0] OFFSET_BASE = 3;
+  localparam HALF_W = TIME_W / 2;
+  localparam [HALF_W:0] LIMIT_LOW_RESET = 2;
   localparam UPPER_W = TIME_W - HORIZON_W;
   localparam [UPPER_W-1:0] UPPER_RESET = 1;
 
@@ -164,6 +166,8 @@ module mpc_fbs_track (
   reg [UPPER_W-1:0] trk_now_up_q;
   reg [TIME_W-1:0] trk_offset_q;
   reg [TIME_W-1:0] trk_limit_q;
+  reg [HALF_W:0] trk_limit_low_q;
+  reg [HALF_W-1:0] trk_limit_high_q;
 
   // head that took over in the previous cycle
   reg trk_fresh_valid_q;
@@ -176,7 +180,9 @@ module mpc_fbs_track (
   reg trk_unexpected_q;
   reg [REC_W-1:0] trk_rec_data_q;
 
-  // the limit is the latest base that has expired by the next cycle: now + 1 - TIMEOUT
+  // The limit is the latest base that has expired by the next cycle, now + 1 - TIMEOUT. It is
+  // added in two halves over two cycles, one cycle ahead, because the counter's fan-out left a
+  // 32-bit carry chain short of the clock. TIMEOUT changes only while nothing is queued.
   wire [TIME_W-1:0] trk_now_next = trk_now_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -185,11 +191,18 @@ module mpc_fbs_track (
       trk_now_up_q <= UPPER_RESET;
       trk_offset_q <= OFFSET_BASE;
       trk_limit_q <= LIMIT_RESET;
+      trk_limit_low_q <= LIMIT_LOW_RESET;
+      trk_limit_high_q <= {HALF_W{1'b0}};
     end else begin
       trk_now_q <= trk_now_next;
       trk_now_up_q <= trk_now_next[TIME_W-1:HORIZON_W] + 1'b1;
       trk_offset_q <= OFFSET_BASE - {{(TIME_W - TIMEOUT_W) {1'b0}}, reg_timeout};
-      trk_limit_q <= trk_now_q + trk_offset_q;
+      trk_limit_low_q <= {1'b0, trk_now_q[HALF_W-1:0]} + {1'b0, trk_offset_q[HALF_W-1:0]};
+      trk_limit_high_q <= trk_now_q[TIME_W-1:HALF_W] + trk_offset_q[TIME_W-1:HALF_W];
+      trk_limit_q <= {
+        trk_limit_high_q + {{(HALF_W - 1) {1'b0}}, trk_limit_low_q[HALF_W]},
+        trk_limit_low_q[HALF_W-1:0]
+      };
     end
   end
 

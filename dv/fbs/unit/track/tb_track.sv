@@ -722,6 +722,8 @@ module tb_track;
       u_track.trk_now_q = now_start;
       u_track.trk_now_up_q = now_start[31:24] + 8'd1;
       u_track.trk_limit_q = now_start + 32'd1;
+      u_track.trk_limit_low_q = {1'b0, now_start[15:0] + 16'd2};
+      u_track.trk_limit_high_q = now_start[31:16] + {15'd0, (now_start[15:0] > 16'hFFFD)};
     end
 
     watchdog = 0;
