@@ -1,11 +1,13 @@
 include tools/tools.mk
 
 BUILDS := rtl/mpc.f rtl/mpc_no_section2.f rtl/mpc_no_trim.f rtl/mpc_no_log.f
-TEST_LISTS ?= $(filter-out dv/tests_long.list,$(wildcard dv/*.list)) $(wildcard dv/unit/*/tests.list)
+FBS_BUILD := rtl/fbs/mpc_fbs.f
+TEST_LISTS ?= $(filter-out dv/tests_long.list,$(wildcard dv/*.list)) $(wildcard dv/unit/*/tests.list) \
+  $(wildcard dv/fbs/*.list) $(wildcard dv/fbs/unit/*/tests.list) $(wildcard dv/system/*.list)
 ROUTED_NETLIST := build/pnr/results/asap7/mpc_top/base/6_final.v
 GLS_TESTS ?= smoke back_to_back trip_droop reset_traffic random_mixed_701 collide_trip_wake
 
-.PHONY: all ci lint elab test test-long coverage formal synth pnr eqcheck gls mutants clean
+.PHONY: all ci lint elab test test-long coverage formal synth synth-fbs pnr eqcheck gls mutants clean
 
 all: ci
 
@@ -19,6 +21,9 @@ lint:
 	  verilator --lint-only -Wall lint/verilator.vlt -f $$f --top-module mpc_top; \
 	  slang -q -f $$f --top mpc_top; \
 	done
+	@echo "lint $(FBS_BUILD)"
+	@verilator --lint-only -Wall lint/verilator.vlt -f $(FBS_BUILD) --top-module mpc_fbs_top
+	@slang -q -f $(FBS_BUILD) --top mpc_fbs_top
 
 # synthesis elaboration: no latch, loop, undriven or multiply driven net
 elab:
@@ -28,6 +33,10 @@ elab:
 	    { cat build/elab/$$(basename $$f .f).log; exit 1; }; \
 	  if grep -E "^(Warning|Error)" build/elab/$$(basename $$f .f).log; then exit 1; fi; \
 	done
+	@echo "elab $(FBS_BUILD)"
+	@$(call elab_check,$(FBS_BUILD),mpc_fbs_top) > build/elab/mpc_fbs.log 2>&1 || \
+	  { cat build/elab/mpc_fbs.log; exit 1; }
+	@if grep -E "^(Warning|Error)" build/elab/mpc_fbs.log; then exit 1; fi
 
 test:
 	@python3 dv/check_regs_header.py
@@ -43,6 +52,13 @@ synth:
 	@mkdir -p build/synth
 	@$(call synth_run,build/synth,rtl/mpc.f) || { tail -20 build/synth/synth.log; exit 1; }
 	@cat build/synth/wns.rpt build/synth/area.rpt
+
+# Monywa-FBS at the slow corner, worst paths in build/fbs/synth/paths.rpt
+synth-fbs:
+	@mkdir -p build/fbs/synth
+	@$(call synth_run,build/fbs/synth,$(FBS_BUILD),mpc_fbs_top,syn/mpc_fbs_top.sdc) || \
+	  { tail -20 build/fbs/synth/synth.log; exit 1; }
+	@cat build/fbs/synth/wns.rpt build/fbs/synth/area.rpt build/fbs/synth/units.rpt
 
 # place and route of the synthesis netlist at both corners, figures from syn/pnr_report.py
 pnr: synth
