@@ -34,7 +34,10 @@ read_rtl {*}$options {*}$sources
 set_design_rules -same_polarity
 read_sdc $sdc
 set_thread_count 4
-synthesize -effort 2 -stages $out_dir/stages
+# The sequencer is small enough for the high effort, which its deepest paths need at the slow
+# corner. Monywa-PCC stays at the medium effort that its layout was closed with.
+set effort [expr {$top eq "mpc_fbs_top" ? 3 : 2}]
+synthesize -effort $effort -stages $out_dir/stages
 
 report_results > $out_dir/results.rpt
 report_design_area > $out_dir/area.rpt
