@@ -57,7 +57,8 @@ Units
      - ``res_``
      - result FIFO in one 128 x 64 register file (``mpc_ram_1r1w``), result stream output
 
-The reset synchronizer and both RAM wrappers are the cells that Monywa-PCC uses, in rtl/.
+The reset synchronizer and the register-file wrapper are Monywa-PCC's cells in rtl/, and the
+one-port wrapper of the program memory sits beside them for both blocks.
 
 Unit interfaces
 ---------------
@@ -150,3 +151,79 @@ after a CTRL write completes. Exec holds a START until idle. The configuration v
 and change only while idle. The program port (``reg_prog_valid``, ``reg_prog_write``,
 ``reg_prog_addr``, ``reg_prog_wdata``) makes one access per pulse, and a read answers with
 ``fet_prog_rvalid`` and ``fet_prog_rdata`` one to three cycles later.
+
+Fetch
+-----
+
+Fetch keeps three buffer registers, with the memory output as a fourth entry, and one register
+for a target word. Straight-line code runs at one word a cycle with a take of 1. The memory
+address and enable come from fetch's own registers and from the program port, so no decision of
+exec reaches the memory pins. A redirect without a hit therefore reads in the next cycle and
+shows the new head two cycles after the redirect.
+
+A control-flow word that has waited one cycle at the head, with the two words after it in hand,
+has its target read and then the word after the target. Whichever way it goes, the path goes on
+without a gap. Reading the target earlier would cost the straight-line prefetch one slot for
+every jump. The head after word 2,047 carries pc 0x800 and a reserved control word, and no memory
+read is made for it. While the sequencer is stopped, fetch makes no program read, and the program
+port answers a read in two cycles.
+
+Exec
+----
+
+Exec decides in one cycle what the head word does, from its own registers, the head, next and
+target words, and track's slot vectors. The issue decision reads only the skid buffer, so
+``m_axis_evt_tready`` only steers where a beat goes. Every count that the decision needs (busy
+bits, queue occupancy, free entries, open-layer bits and counts, pending count) is updated in
+the issuing cycle, and both outcomes of a MEASURE are counted ahead so that the late decision
+only picks one.
+
+The play horizon adds a header's length to the decremented horizon in one carry-save row and a
+carry-select add. Each word that can issue has its own sum, and the decision only picks one, so
+no adder sits behind the decision. A shot header adds to the shot number in the cycle after it
+issues for the same reason.
+
+On STOP, a program error or HALT, RUNNING drops at once, and the cancel beat goes out in the
+first later cycle with room, together with the retirement command to track. The recovery path
+stays RUNNING and executes nothing until its cancel beat has gone. The cycle after a START is
+taken redirects fetch to START_PC and executes nothing. ``exe_fetch_take`` is 1 whenever the head
+word is consumed, with or without a redirect, and 0 for a word that fails or waits.
+
+Discriminator
+-------------
+
+A whole 16 x 16 product with its carry-propagate add did not fit a cycle at the slow corner.
+Weights and I/Q are therefore split into a signed high byte and an unsigned low byte, and the
+second stage registers the eight byte products. The third stage adds them to ~THRESHOLD in one
+carry-save tree and one carry-propagate add at 34 bits and keeps the sign. The calibration entry
+is read by ``ro_qubit`` into the input register.
+
+Track
+-----
+
+Each qubit queue holds four entries of valid, open and slot bits, shifted so that the head slot
+is a register, and four 32-bit stamps that stay in place behind a 2-bit head pointer. A stamp
+holds the earliest end e and is overwritten with b in the cycle after its entry becomes the head,
+when b is the later. Expiry is registered a cycle ahead against the limit now + 1 - TIMEOUT and
+stays set. The limit is added in two 16-bit halves over two cycles, so TIMEOUT must be steady
+for three cycles before a measurement arrives, which holds because it changes only while idle.
+
+Landing takes the discriminator's output register, the qubit's head slot and a slot decode, and
+writes the slot vectors in the same cycle. Owed cancelled records are picked from registers: a
+cycle with a retirement holds the pick back for one cycle, and from then on the lowest owed slot
+is ready in a register. The record is assembled in a register one cycle after its resolve.
+
+Result
+------
+
+The FIFO of 128 records is one 128 x 64 register file with an output register and two spare
+stages behind it. A read is issued only when its data is sure of a free stage, so the read enable
+never depends on ``m_axis_res_tready``. A record reaches the port three cycles after it is written,
+and records leave at one a cycle.
+
+Registers
+---------
+
+The register block decides a refusal in the setup phase of a transfer. A setup in the cycle in
+which a START request is taken is refused as well, because its write would land while the
+sequencer runs. PROG_DATA0 reads wait two to four cycles for the program port.

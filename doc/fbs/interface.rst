@@ -263,7 +263,8 @@ pending measurement in the current shot, so a record carries the shot number of 
 The sequencer tracks the open layer in program order. A layer header without LAST opens it, and
 the next stream word with LAST closes it. The layer counts as closed when that word issues, even
 while the beat still waits in the output register. A measurement issued while a layer is open
-belongs to that layer.
+belongs to that layer. A layer header without LAST that issues while a layer is open leaves
+that layer open, with its measurements.
 
 Whenever the sequencer stops inside an open layer (STOP, a program error, the recovery path or a
 HALT), it sends one cancel beat: kind 3 with every other payload bit 0
@@ -725,7 +726,8 @@ Counters are 32 bits and saturate at 2^32 - 1. A write of any value clears a cou
 its byte strobes. An
 increment in the same cycle as the write is applied after the clear, so the counter reads 1.
 RECORDS counts every record, LOST the records of losses by timeout, and CANCELLED the records of
-cancelled measurements. SHOTS counts shot headers as they issue.
+cancelled measurements. SHOTS counts shot headers as they issue. The counters and the STATUS bits
+follow their events by one cycle.
 
 Interrupts
 ~~~~~~~~~~
