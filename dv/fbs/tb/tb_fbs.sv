@@ -390,6 +390,12 @@ module tb_fbs;
     u_ro.quiet = 1;
     wait (!u_ro.busy());
     repeat (16) @(posedge clk);
+
+    // control words run in no time in the model, so the design may still walk a loop to its HALT
+    for (int tries = 0; tries < 200; tries++) begin
+      reg_read(ADDR_STATUS, data);
+      if (!data[STATUS_RUNNING_BIT]) break;
+    end
     if (evt_tvalid !== 1'b0 || res_tvalid !== 1'b0) fail("a stream is valid at a quiet point");
     if (model.beats.size() != 0 || model.results.size() != 0 || model.owed.size() != 0)
       fail($sformatf(
@@ -459,6 +465,13 @@ module tb_fbs;
     int          choice = rng.range(0, 5);
     acting = 1;
     u_ro.hold = 1;
+
+    // a result sent in the cycle of the decision still lands, so look again once it has
+    repeat (8) @(posedge clk);
+    if (!model.settled(64) || u_ro.flight.size() != 0) begin
+      acting = 0;
+      return;
+    end
     reg_check(ADDR_STATUS, model.status_word(), "STATUS while waiting");
     reg_write(ADDR_TIMEOUT, timeout_value + 1, 1);
     reg_check(ADDR_TIMEOUT, timeout_value, "TIMEOUT after a refused write");
@@ -539,7 +552,11 @@ module tb_fbs;
       u_ro.trip = 1;
       trips++;
     end
-    if (model.settled(64)) begin
+    // a START held behind a measurement that the trip will never answer needs the recovery too
+    if (u_ro.trip && !u_ro.busy() && !model.running && model.pending != 0 &&
+        longint'(cycle) - model.last_change > 64) begin
+      trip_recovery();
+    end else if (model.settled(64)) begin
       if (u_ro.trip && !u_ro.busy()) trip_recovery();
       else if (u_ro.hold && rng.chance(50)) control_action();
     end
