@@ -246,11 +246,12 @@ clock edge of the later copy, which also clears the last request. The active cop
 only in ``mpc_shadow`` and feed the other units directly.
 
 While ``reg_est_commit_req`` is high, the intake stops taking beats outside a layer. Beats of an
-open layer still pass up to its ``tlast``. Once the beats already taken have left the intake
-pipeline and the estimator has drained, the intake raises ``int_commit_go``. It is high 17
-cycles after the cycle in which the layer's last beat was accepted, or two cycles after the CTRL
-write when nothing is in flight. The hold does not wait for admission, so a deferred layer does
-not hold up the stream.
+open layer still pass up to its ``tlast``, except for a layer that opens just after a drop ends.
+The hold covers every beat until the intake has left the drop state, so that layer's first pulse
+can wait a cycle. Once the beats already taken have left the intake pipeline and the estimator
+has drained, the intake raises ``int_commit_go``. It is high 17 cycles after the cycle in which
+the layer's last beat was accepted, or two cycles after the CTRL write when nothing is in flight.
+The hold does not wait for admission, so a deferred layer does not hold up the stream.
 
 Thermal model
 ~~~~~~~~~~~~~

@@ -26,7 +26,7 @@ ends on the second rising edge of ``clk`` after ``rst_n`` rises. While the inter
 asserted:
 
 - ``s_axis_tready`` is low, so no beat is accepted,
-- ``pready`` is low, so an APB transfer started then waits until reset ends,
+- ``pready`` is low, so an APB transfer started then waits,
 - ``gen_power_en``, ``gen_drive_en``, ``gen_issue_valid`` and ``irq`` are low,
 - every register returns to its reset value, and the queue, descriptors, model state, counters
   and log are emptied.
@@ -38,6 +38,10 @@ four wakes in any 32 cycles therefore holds across a reset.
 The cycle counter TIME is 0 in the first cycle after the internal reset ends and counts every
 cycle. Thermal model windows are aligned to it: window w holds the cycles with
 TIME = 64w to 64w + 63.
+
+``pready``, ``s_axis_tready`` and ``gen_drive_en`` are still low in the first cycle after the
+internal reset ends and rise in the next (TIME = 1). An APB transfer started in reset therefore
+completes in the second cycle after the internal reset ends.
 
 Three build options remove features. They are Verilog defines that set the top-level
 parameters: ``MPC_NO_SECTION2`` (``SECOND_SECTION_EN`` = 0) removes the second thermal section,
@@ -91,7 +95,7 @@ Ports
    * - ``pready``
      - out
      - 1
-     - APB ready, high outside reset
+     - APB ready, high from the second cycle after the internal reset ends
    * - ``pslverr``
      - out
      - 1
@@ -166,7 +170,8 @@ Ports
      - interrupt, level, active high
 
 The issue lanes have no back-pressure. Fields of a lane whose valid bit is low are don't-care.
-``gen_drive_en`` is high on every channel outside reset unless a trip gates it.
+``gen_drive_en`` is high on every channel from the second cycle after the internal reset ends
+unless a trip gates it.
 
 Schedule format
 ---------------
@@ -262,11 +267,17 @@ Intake flow
 
 The intake accepts one beat per cycle while CTRL.ENABLE is set, the queue has room for the
 beat and, for a layer header, a descriptor is free. The queue holds 512 pulses and eight
-layers, so it always holds two layers of 256 pulses. Beats that are dropped need no room and
-are accepted one per cycle. ``s_axis_tready`` may also fall for one cycle after a layer's
-last beat and while the estimate group of a commit waits for the estimator (see COMMIT). It never depends on ``s_axis_tvalid``,
-but it can depend on the kind bits of the offered beat, so a shot header or a dropped beat is
-taken while the store is full.
+layers, so it always holds two layers of 256 pulses. A layer header accepted in the three
+cycles before counts against the free descriptors whether or not it takes one, so with one
+descriptor free a layer header can wait up to two cycles behind a header that took none.
+
+Beats that are dropped need no room and are accepted one per cycle. In the two cycles after
+the offending beat of a format error is accepted, and in the flush cycle and the two cycles
+after it, a pulse still waits for room and a layer header for a free descriptor, although the
+intake drops them. ``s_axis_tready`` may also fall for one cycle after any beat with ``tlast``,
+a dropped one included, and while the estimate group of a commit waits for the estimator (see
+COMMIT). It never depends on ``s_axis_tvalid``, but it can depend on the kind bits of the
+offered beat, so a shot header or a dropped beat is taken while the store is full.
 
 Timing rule
 -----------
@@ -452,18 +463,18 @@ discarded. For each stage the admission unit projects
 
    P[s] = M[s] + D[s] + O[s] + E[s] + G[s]
 
-where E is the layer's pulse energy, G is its charged bias estimate (below) and O[s] is the
-energy still owed by admitted layers that have not ended. M, D and O are taken in the same cycle. The layer is
-admitted when P[s] <= BUDGET[s] for every stage, so a layer that lands exactly on a budget is
-admitted. Otherwise the layer is deferred. A deferred layer is evaluated again once the COOLDOWN
-active at its deferral has passed and a new M has been published since the deferral. A failed
-evaluation of a layer whose deferral count is at or above the DEFER_MAX active then aborts its
-shot instead of deferring it (with DEFER_MAX = 0 the first failed evaluation aborts). The first
-decision on a layer is posted within 32 cycles of the later of its last beat and the cycle in
-which every layer ahead of it is admitted or discarded, unless owed energy of discarded layers
-is being released or the decision parameters are being copied by a commit (up to eight cycles
-more for each). An evaluation uses the budgets, COOLDOWN and DEFER_MAX active
-when it starts, and a commit never copies them while an evaluation is under way.
+where E is the layer's pulse energy, G is its charged bias estimate (below) and O[s] is the energy
+still owed by admitted layers that have not ended. M, D and O are taken in the same cycle. P[s] is
+an exact sum and does not saturate. The layer is admitted when P[s] <= BUDGET[s] for every stage,
+so a layer that lands exactly on a budget is admitted. Otherwise the layer is deferred. A deferred
+layer is evaluated again once the COOLDOWN active at its deferral has passed and a new M has been
+published since the deferral. A failed evaluation of a layer whose deferral count is at or above
+the DEFER_MAX active then aborts its shot instead of deferring it (with DEFER_MAX = 0 the first
+failed evaluation aborts). The first decision on a layer is posted within 32 cycles of the later of
+its last beat and the cycle in which every layer ahead of it is admitted or discarded, unless owed
+energy of discarded layers is being released or the decision parameters are being copied by a
+commit (up to eight cycles more for each). An evaluation uses the budgets, COOLDOWN and DEFER_MAX
+active when it starts, and a commit never copies them while an evaluation is under way.
 
 An evaluation charges the kept estimate GK in place of G when, in the cycle before it takes M, D
 and O, the previous layer of the stream is admitted and not discarded, and either has not
@@ -585,7 +596,7 @@ entry with the shot id, the tag of the layer that caused it and the cause:
 
 Every admitted layer increments ADMITTED and writes an admit entry, and every deferral
 increments DEFERRED, sets the DEFER interrupt bit and writes a defer entry with the mask of the
-stages over budget and the number of deferrals so far.
+stages over budget and the number of deferrals of the layer so far, this deferral included.
 
 Wake and power gating
 ---------------------
@@ -633,12 +644,14 @@ The trip unit gates generators when the supply or a stage is in danger.
   asserted flag must last at least two cycles to be seen.
 - Each stage s has an over-limit bit. A thermometer sample of stage s with a code at or above
   THERM_LIMIT[s] sets it, and a sample of stage s below the limit clears it. Only samples of
-  stage s change it, so between samples it holds its last result.
-- A source is active when its enable bit in TRIP_CTRL is set and the synchronized flag is high,
-  or for the thermometer source, when any over-limit bit is set.
-- The trip state is set whenever any source is active. It holds until software writes
-  TRIP_CTRL.CLEAR while no source is active. A clear written while a source is active has no
-  effect, and a trip set in the same cycle as a clear stays set.
+  stage s change it, so between samples it holds its last result. A sample acts on its
+  over-limit bit and on the thermometer source in the cycle in which it is presented.
+- A source is active when its enable bit in TRIP_CTRL is set and its flag is high: the
+  synchronized flag for droop and overcurrent, any over-limit bit for the thermometer source.
+- The trip state is set in the cycle after a source is active, and the cycle in which it is
+  set is the first cycle in which it holds (TRIP_STATUS.TRIPPED reads 1 from then on). It holds
+  until software writes TRIP_CTRL.CLEAR while no source is active. A clear written while a
+  source is active has no effect.
 - While the trip state is set, ``gen_drive_en`` and ``gen_power_en`` are low on every channel,
   except the readout channels 56 to 63 when TRIP_CTRL.READOUT_EXCEPT is set.
 - ``gen_drive_en`` falls within five cycles of the first rising clock edge at which an
@@ -650,9 +663,9 @@ The trip unit gates generators when the supply or a stage is in danger.
   running. With no layer running, no shot is aborted. No layer starts while the trip state is
   set. A stopped layer ends for gating and deposits, and no underrun is counted at a stop.
 - A flag that is high through a reset is seen only once the synchronizers have filled, so
-  ``gen_drive_en`` can be high for up to three cycles after the internal reset ends before the
-  trip gates it. No generator is powered in that time, because the limiter issues no wake in
-  the first 32 cycles.
+  ``gen_drive_en``, which rises in the second cycle after the internal reset ends, can be high
+  for up to three cycles (TIME = 1 to 3) before the trip gates it. No generator is powered in
+  that time, because the limiter issues no wake in the first 32 cycles.
 - The wake state of every gated generator is cleared, so after a clear every generator is woken
   again through the limiter.
 - Each trip increments TRIPS, sets the TRIP interrupt bit and writes a trip log entry with the
@@ -677,7 +690,8 @@ entries even when the log is not full.
    * - bits
      - field
    * - 47:0
-     - timestamp, the TIME value when the event was reported (at most two cycles after it)
+     - timestamp, the TIME value when the event was reported (at most two cycles after it). A
+       format error's entry carries the TIME three cycles after the offending beat was accepted.
    * - 63:48
      - shot id (0 for a trip)
    * - 79:64
@@ -691,7 +705,7 @@ entries even when the log is not full.
    * - 94:92
      - trip sources: bit 0 droop, bit 1 overcurrent, bit 2 thermometer
    * - 103:96
-     - deferrals of the layer so far (admit, defer, abort)
+     - deferrals of the layer so far (admit, defer, abort), a defer entry's own deferral included
    * - 107:104
      - over-limit bits (trip)
    * - 127:108
@@ -705,10 +719,12 @@ carried out, the pop first.
 Registers
 ---------
 
-The APB4 slave has zero wait states outside reset. Addresses are byte addresses of 32-bit
-registers. An access to an address that is not in the map completes with ``pslverr`` high, reads
-zero and writes nothing. Writes to read-only registers are ignored without error. ``pstrb``
-selects the bytes that a write changes, and ``pprot`` is ignored. Bits not named read zero.
+The APB4 slave has zero wait states from the second cycle after the internal reset ends. Addresses
+are byte addresses of 32-bit registers. A read returns the value that the register holds in the
+setup cycle of the transfer. An access to an address that is not in the map completes with
+``pslverr`` high, reads zero and writes nothing. Writes to read-only registers are ignored without
+error. ``pstrb`` selects the bytes that a write changes, and ``pprot`` is ignored. Bits not named
+read zero.
 
 Shadowed registers (S in the table) are read and written as a shadow copy. Their active copy,
 which the hardware uses, takes the shadow's value at a commit. A write to a shadowed register
@@ -979,8 +995,9 @@ Software reads _LO first and then its _HI to get one consistent 48-bit value.
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and saturate at 2^32 - 1. A write of any value clears a counter. An
-increment in the same cycle as the write is applied after the clear, so the counter reads 1.
+Counters are 32 bits and saturate at 2^32 - 1. A write of any value clears a counter, whatever its
+byte strobes. An increment in the same cycle as the write is applied after the clear, so the
+counter reads 1.
 
 Interrupts
 ~~~~~~~~~~
@@ -1012,13 +1029,14 @@ groups, each copied to its active copy in one cycle at its own boundary:
      - between two evaluations: no evaluation starts in the copy cycle, and none is under way
 
 COMMIT_PENDING clears and COMMIT_DONE sets in the cycle after the later of the two copies. The
-decision group is copied within eight cycles of the request. The estimate group is copied within
-24 cycles of the request when no layer is open, and otherwise within 24 cycles of the end of the
-open layer's last beat. The decision copy never waits for a decision, so a raised budget reaches
-the next evaluation of a deferred layer. The estimate copy waits for the open layer's last beat,
-which can itself wait for room in the queue. While COMMIT_PENDING is set, a write to a shadowed
-register completes with ``pslverr`` high and changes nothing, so both copies of one commit take
-the values written before its request.
+decision group is copied within eight cycles of the request. The estimate group is copied within 24
+cycles of the request when no layer is open, and otherwise within 24 cycles of the end of the open
+layer's last beat. The decision copy never waits for a decision, so a raised budget reaches the
+next evaluation of a deferred layer. The estimate copy waits for the open layer's last beat, which
+can itself wait for room in the queue. A layer header accepted in the cycle of the CTRL write that
+requests a commit opens its layer first, and that layer keeps the old estimate group. While
+COMMIT_PENDING is set, a write to a shadowed register completes with ``pslverr`` high and changes
+nothing, so both copies of one commit take the values written before its request.
 
 A layer therefore always uses one set of coefficients, shifts, biases and LEAD, and every
 evaluation uses one set of budgets, COOLDOWN and DEFER_MAX. The thermal model picks up new C1,
@@ -1028,12 +1046,14 @@ FLUSH
 ~~~~~
 
 Writing 1 to CTRL.FLUSH flushes the schedule in the first cycle after the write. Every layer that
-has not started is discarded, whether decided, deferred or still arriving, and what it owes
-leaves O as set out under "Owed energy". If the intake is in a layer, it closes that layer as
-discarded, and in either case it drops beats up to the next shot header. A beat accepted in the flush cycle is flushed with
-the rest, even a shot header, which then starts no shot. The running layer plays to its end. A
-flush increments ABORTED once and writes one abort entry with cause flush, carrying the shot id
-of the last layer estimated before the flush and tag 0.
+has not started is discarded, whether decided, deferred or still arriving, and what it owes leaves
+O as set out under "Owed energy". If the intake is in a layer, it closes that layer as discarded,
+and in either case it drops beats up to the next shot header. A beat accepted in the flush cycle is
+flushed with the rest, even a shot header, which then starts no shot. A pulse accepted in the flush
+cycle is not written to the queue and does not enter LIFETIME. The running layer plays to its end,
+and a layer whose T is the flush cycle has started and plays to its end as well. A flush increments
+ABORTED once and writes one abort entry with cause flush, carrying the shot id of the last layer
+estimated before the flush and tag 0.
 
 ENABLE
 ~~~~~~
@@ -1102,7 +1122,7 @@ Resources that requests can meet on
      - the write is refused with ``pslverr``, so a copy never meets a shadow write
    * - abort against admit, or against a layer completing
      - the discard wins
-   * - trip set against TRIP_CTRL.CLEAR
+   * - an active source against TRIP_CTRL.CLEAR
      - the trip stays set
    * - log push against pop
      - both, the pop first
