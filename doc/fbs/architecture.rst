@@ -218,8 +218,8 @@ Result
 
 The FIFO of 128 records is one 128 x 64 register file with an output register and two spare
 stages behind it. A read is issued only when its data is sure of a free stage, so the read enable
-never depends on ``m_axis_res_tready``. A record reaches the port three cycles after it is written,
-and records leave at one a cycle.
+never depends on ``m_axis_res_tready``. A record reaches the port four cycles after it is written
+(the cycle of ``trk_resolve_valid``), and records leave at one a cycle.
 
 Registers
 ---------

@@ -25,6 +25,10 @@ and the result FIFO return to their reset state. The program memory and the cali
 keep their contents only in the sense that nothing clears them: the program memory is not reset,
 and the calibration table, masks and patterns reset to zero. After reset the sequencer is idle.
 
+``pready`` is still low in the first cycle after the internal reset ends and rises in the next.
+An APB transfer started in reset therefore completes in the second cycle after the internal reset
+ends.
+
 Ports
 -----
 
@@ -160,7 +164,8 @@ Control words
 ~~~~~~~~~~~~~
 
 A control word has kind 3 in bits 63:62 and an opcode in bits 61:58. Every field sits at a fixed
-place, and a word uses only the fields of its opcode. Every other bit, LAST included, must be 0.
+place, and a word uses only the fields that the table lists for its opcode and, for BRANCH, its
+mode. Every other bit, LAST included, must be 0.
 
 .. list-table::
    :header-rows: 1
@@ -518,16 +523,19 @@ is occupied, and the sequencer waits while both hold a beat.
 Registers
 ---------
 
-The APB4 slave has zero wait states, except that a read of PROG_DATA0 waits for the program
-memory, with one to four wait states. Addresses are byte addresses of 32-bit registers. An
-access to an address that is not in the map completes with ``pslverr`` high, reads zero and
-writes nothing. Writes to read-only registers are ignored without error. ``pstrb`` selects the
-bytes that a write changes, and ``pprot`` is ignored. Bits not named read zero.
+The APB4 slave has zero wait states from the second cycle after the internal reset ends, except
+that a read of PROG_DATA0 waits for the program memory, with one to four wait states. Addresses are
+byte addresses of 32-bit registers. An access to an address that is not in the map completes with
+``pslverr`` high, reads zero and writes nothing. Writes to read-only registers are ignored without
+error. ``pstrb`` selects the bytes that a write changes, and ``pprot`` is ignored. Bits not named
+read zero.
 
-Configuration registers (C in the table) can be written only while the sequencer is idle. A write
-to one at any other time completes with ``pslverr`` high and changes nothing. Any access to
-PROG_DATA0 to PROG_DATA2 while the sequencer is not idle also completes with ``pslverr`` high, and
-a refused read returns zero.
+Configuration registers (C in the table) can be written only while the sequencer is idle. A
+configuration write is taken from the first cycle in which STATUS.IDLE reads 1 and refused before
+it, and it is refused as well in the cycle in which a START takes effect. The setup cycle of the
+transfer decides, and a refused write completes with ``pslverr`` high and changes nothing. Any
+access to PROG_DATA0 to PROG_DATA2 while the sequencer is not idle also completes with ``pslverr``
+high, and a refused read returns zero.
 
 .. list-table::
    :header-rows: 1
@@ -722,12 +730,11 @@ back by reading the three data words in order.
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and saturate at 2^32 - 1. A write of any value clears a counter, whatever
-its byte strobes. An
-increment in the same cycle as the write is applied after the clear, so the counter reads 1.
-RECORDS counts every record, LOST the records of losses by timeout, and CANCELLED the records of
-cancelled measurements. SHOTS counts shot headers as they issue. The counters and the STATUS bits
-follow their events by one cycle.
+Counters are 32 bits and saturate at 2^32 - 1. A write of any value clears a counter, whatever its
+byte strobes. An increment in the same cycle as the write is applied after the clear, so the
+counter reads 1. RECORDS counts every record, LOST the records of losses by timeout, and CANCELLED
+the records of cancelled measurements. SHOTS counts a shot header from the second cycle after it
+issues. The counters and the STATUS bits follow their events by one cycle.
 
 Interrupts
 ~~~~~~~~~~
