@@ -41,6 +41,13 @@ module mpc_wake (
   // playback starts a layer four cycles after it sees readiness, and the walker acts on what
   // it saw a cycle earlier
   localparam [DISTANCE_W-1:0] START_DELAY = 5;
+  localparam YOUNG_WAYS = 4;
+  localparam YOUNG_S1 = NUM_CH / YOUNG_WAYS;
+  localparam YOUNG_S2 = YOUNG_S1 / YOUNG_WAYS;
+  localparam GAP_W = LEAD_W + 2;
+  localparam [LEAD_W-1:0] AGE_FULL = {LEAD_W{1'b1}};
+  // the youngest age is taken in the close cycle, and the count it gives applies four cycles later
+  localparam [GAP_W-1:0] YOUNG_DELAY = 4;
 
   input wire clk;
   input wire rst_n;
@@ -67,6 +74,25 @@ module mpc_wake (
   input wire [NUM_CH-1:0] gen_power_en;
   output wire [NUM_CH-1:0] wak_power;
   output wire [NUM_DESC-1:0] wak_ready;
+
+  function [LEAD_W-1:0] younger;
+    input [LEAD_W-1:0] first;
+    input [LEAD_W-1:0] second;
+    begin
+      younger = (second < first) ? second : first;
+    end
+  endfunction
+
+  function [LEAD_W-1:0] youngest;
+    input [YOUNG_WAYS*LEAD_W-1:0] ages;
+    reg [LEAD_W-1:0] low_pair;
+    reg [LEAD_W-1:0] high_pair;
+    begin
+      low_pair  = younger(ages[0+:LEAD_W], ages[LEAD_W+:LEAD_W]);
+      high_pair = younger(ages[2*LEAD_W+:LEAD_W], ages[3*LEAD_W+:LEAD_W]);
+      youngest  = younger(low_pair, high_pair);
+    end
+  endfunction
 
   function [CNT_W-1:0] count_ones;
     input [NUM_CH-1:0] bits;
@@ -336,6 +362,88 @@ module mpc_wake (
     end
   endgenerate
 
+  // awake age of each channel
+  wire [NUM_CH-1:0] wak_powered = ~wak_asleep & ~wak_idle_pin;
+  wire [NUM_CH*LEAD_W-1:0] wak_close_age;
+
+  genvar age_ch;
+  generate
+    for (age_ch = 0; age_ch < NUM_CH; age_ch = age_ch + 1) begin : g_age
+      reg [LEAD_W-1:0] age_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          age_q <= {LEAD_W{1'b0}};
+        end else if (!wak_powered[age_ch]) begin
+          age_q <= {LEAD_W{1'b0}};
+        end else if (age_q != AGE_FULL) begin
+          age_q <= age_q + 1'b1;
+        end
+      end
+
+      assign wak_close_age[age_ch*LEAD_W+:LEAD_W] = int_close_mask[age_ch] ? age_q : AGE_FULL;
+    end
+  endgenerate
+
+  // youngest channel of the closing layer
+  reg [YOUNG_S1*LEAD_W-1:0] wak_young_s1;
+  reg [YOUNG_S2*LEAD_W-1:0] wak_young_s2;
+  reg [LEAD_W-1:0] wak_young_s3;
+  reg wak_young_valid_s1;
+  reg wak_young_valid_s2;
+  reg wak_young_valid_s3;
+  reg wak_young_clean_s1;
+  reg wak_young_clean_s2;
+  reg wak_young_clean_s3;
+  reg [DESC_W-1:0] wak_young_desc_s1;
+  reg [DESC_W-1:0] wak_young_desc_s2;
+  reg [DESC_W-1:0] wak_young_desc_s3;
+  integer group;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wak_young_s1 <= {(YOUNG_S1 * LEAD_W) {1'b1}};
+      wak_young_s2 <= {(YOUNG_S2 * LEAD_W) {1'b1}};
+      wak_young_s3 <= AGE_FULL;
+      wak_young_valid_s1 <= 1'b0;
+      wak_young_valid_s2 <= 1'b0;
+      wak_young_valid_s3 <= 1'b0;
+      wak_young_clean_s1 <= 1'b0;
+      wak_young_clean_s2 <= 1'b0;
+      wak_young_clean_s3 <= 1'b0;
+      wak_young_desc_s1 <= {DESC_W{1'b0}};
+      wak_young_desc_s2 <= {DESC_W{1'b0}};
+      wak_young_desc_s3 <= {DESC_W{1'b0}};
+    end else begin
+      for (group = 0; group < YOUNG_S1; group = group + 1) begin
+        wak_young_s1[group*LEAD_W+:LEAD_W] <=
+            youngest(wak_close_age[group*YOUNG_WAYS*LEAD_W+:YOUNG_WAYS*LEAD_W]);
+      end
+      for (group = 0; group < YOUNG_S2; group = group + 1) begin
+        wak_young_s2[group*LEAD_W+:LEAD_W] <=
+            youngest(wak_young_s1[group*YOUNG_WAYS*LEAD_W+:YOUNG_WAYS*LEAD_W]);
+      end
+      wak_young_s3 <= youngest(wak_young_s2);
+      wak_young_valid_s1 <= int_close_valid;
+      wak_young_valid_s2 <= wak_young_valid_s1;
+      wak_young_valid_s3 <= wak_young_valid_s2;
+      wak_young_clean_s1 <= ~(|(int_close_mask & ~wak_powered));
+      wak_young_clean_s2 <= wak_young_clean_s1 & ~wak_unsettled[wak_young_desc_s1];
+      wak_young_clean_s3 <= wak_young_clean_s2 & ~wak_unsettled[wak_young_desc_s2];
+      wak_young_desc_s1 <= int_close_desc;
+      wak_young_desc_s2 <= wak_young_desc_s1;
+      wak_young_desc_s3 <= wak_young_desc_s2;
+    end
+  end
+
+  // a channel asleep at any point of the pipeline makes the youngest age wrong, and the layer
+  // then keeps the count that the close and the reloads give it, which is exact in that case
+  wire [GAP_W-1:0] wak_young_gap = {2'b00, wak_lead[wak_young_desc_s3]} - {2'b00, wak_young_s3} -
+      YOUNG_DELAY;
+  wire [LEAD_W-1:0] wak_young_settle = wak_young_gap[GAP_W-1] ? {LEAD_W{1'b0}} :
+      wak_young_gap[LEAD_W-1:0];
+  wire wak_young_land = wak_young_valid_s3 & wak_young_clean_s3;
+
   // descriptors
 
   genvar desc;
@@ -366,6 +474,7 @@ module mpc_wake (
       wire trip_hit = trp_active & (|(mask_q & trp_gate));
       wire kill = free_hit | end_hit | (discarded & ~started) | trip_hit;
       wire unsettled = |(mask_q & (wak_asleep | wak_idle_pin));
+      wire young_hit = wak_young_land & (wak_young_desc_s3 == DESC_ID);
 
       assign wak_ready[desc] = ready_q;
       assign wak_mask[desc] = mask_q;
@@ -453,8 +562,12 @@ module mpc_wake (
           settle_q <= {LEAD_W{1'b0}};
           ready_q  <= 1'b0;
         end else begin
-          if (wak_begin_hit[desc] || unsettled) begin
+          if (close_hit) begin
+            settle_q <= reg_lead;
+          end else if (unsettled) begin
             settle_q <= lead_q;
+          end else if (young_hit) begin
+            settle_q <= wak_young_settle;
           end else if (settle_q != {LEAD_W{1'b0}}) begin
             settle_q <= settle_q - 1'b1;
           end

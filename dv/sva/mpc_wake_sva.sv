@@ -18,6 +18,8 @@ module mpc_wake_sva (
     input logic [  2:0] pb_run_desc,
     input logic [ 15:0] pb_remain,
     input logic [  2:0] pb_head_desc,
+    input logic         int_close_valid,
+    input logic [  2:0] int_close_desc,
     input logic [  7:0] wak_admitted,
     input logic [  7:0] wak_begun,
     input logic [  7:0] wak_drop_event,
@@ -28,7 +30,6 @@ module mpc_wake_sva (
     input logic [511:0] layer_masks,
     input logic [127:0] layer_leads,
     input logic [127:0] layer_lengths,
-    input logic [127:0] layer_settles,
     input logic [ 63:0] run_mask
 );
 
@@ -204,6 +205,90 @@ module mpc_wake_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
       (gen_power_en & ~charged) == '0);
 
+  // readiness from the last wake of a layer's channels. until the youngest age of a closed
+  // layer reaches its count, the count can still hold the whole LEAD.
+  localparam int CLOSE_SETTLE = 4;
+
+  logic [63:0] powered;
+  logic [63:0] powered_prev;
+  int awake_from[64];
+  int since_close[NUM_DESC];
+  logic [NUM_DESC-1:0] ready_allowed;
+  logic [NUM_DESC-1:0] ready_allowed_q;
+  logic [NUM_DESC-1:0] ready_due;
+  logic [NUM_DESC-1:0] ready_due_q;
+
+  assign powered = wak_power & gen_power_en;
+
+  function automatic int last_wake(input int d);
+    logic [63:0] mask;
+    int last;
+    mask = mask_of(d);
+    last = 0;
+    for (int ch = 0; ch < 64; ch++) begin
+      if (mask[ch] && powered[ch] && !powered_prev[ch]) last = int'(cycle);
+      else if (mask[ch] && awake_from[ch] > last) last = awake_from[ch];
+    end
+    return last;
+  endfunction
+
+  function automatic bit settled_for_lead(input int d);
+    return (mask_of(d) & ~powered) == '0 &&
+        int'(cycle) - last_wake(d) >= int'(layer_leads[d*16+:16]);
+  endfunction
+
+  function automatic int settle_left(input int d);
+    int left;
+    if (since_close[d] < CLOSE_SETTLE) return int'(layer_leads[d*16+:16]);
+    left = int'(layer_leads[d*16+:16]) - (int'(cycle) - last_wake(d));
+    return left > 0 ? left : 0;
+  endfunction
+
+  always_comb begin
+    for (int d = 0; d < NUM_DESC; d++) begin
+      ready_allowed[d] = mask_of(d) == '0 || settled_for_lead(d);
+      ready_due[d] = wak_begun[d] && !wak_started[d] && !wak_discarded[d] && !trp_active &&
+          since_close[d] >= CLOSE_SETTLE && ready_allowed[d];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      powered_prev <= '0;
+      ready_allowed_q <= '0;
+      ready_due_q <= '0;
+      for (int ch = 0; ch < 64; ch++) awake_from[ch] <= 0;
+      for (int d = 0; d < NUM_DESC; d++) since_close[d] <= CLOSE_SETTLE;
+    end else begin
+      powered_prev <= powered;
+      ready_allowed_q <= ready_allowed;
+      ready_due_q <= ready_due;
+      for (int ch = 0; ch < 64; ch++) begin
+        if (powered[ch] && !powered_prev[ch]) awake_from[ch] <= int'(cycle);
+      end
+      for (int d = 0; d < NUM_DESC; d++) begin
+        if (int_close_valid && int_close_desc == 3'(d)) since_close[d] <= 1;
+        else if (since_close[d] < CLOSE_SETTLE) since_close[d] <= since_close[d] + 1;
+      end
+    end
+  end
+
+  // ready only once every channel has been awake for LEAD cycles since the last of them woke
+  a_ready_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      (wak_ready & ~ready_allowed_q) == '0)
+  else
+    $error("layers %b ready before LEAD cycles since their last wake",
+           $sampled(wak_ready & ~ready_allowed_q));
+
+  // a begun layer whose channels have been awake for LEAD cycles is ready in the next cycle
+  a_ready_not_late :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      (ready_due_q & ~wak_ready) == '0)
+  else
+    $error("layers %b not ready a cycle after LEAD cycles since their last wake",
+           $sampled(ready_due_q & ~wak_ready));
+
   // channels of the layers planned in this cycle
   logic [63:0] planned;
 
@@ -289,7 +374,7 @@ module mpc_wake_sva (
   function automatic int latest_ready(input int a);
     if (wak_ready[a]) return READY_SLACK;
     if (wak_unsettled[a]) return int'(layer_leads[a*16+:16]) + UNSETTLED_SLACK;
-    return int'(layer_settles[a*16+:16]) + SETTLE_SLACK;
+    return settle_left(a) + SETTLE_SLACK;
   endfunction
 
   // every layer ahead has started, is discarded, or has begun and has every wake granted
@@ -419,6 +504,8 @@ bind mpc_wake mpc_wake_sva u_sva (
     .pb_run_desc   (pb_run_desc),
     .pb_remain     (pb_remain),
     .pb_head_desc  (pb_head_desc),
+    .int_close_valid(int_close_valid),
+    .int_close_desc(int_close_desc),
     .wak_admitted  (wak_admitted),
     .wak_begun     (wak_begun),
     .wak_drop_event(wak_drop_event),
@@ -432,7 +519,5 @@ bind mpc_wake mpc_wake_sva u_sva (
                      wak_lead[3], wak_lead[2], wak_lead[1], wak_lead[0]}),
     .layer_lengths ({wak_length[7], wak_length[6], wak_length[5], wak_length[4],
                      wak_length[3], wak_length[2], wak_length[1], wak_length[0]}),
-    .layer_settles ({wak_settle[7], wak_settle[6], wak_settle[5], wak_settle[4],
-                     wak_settle[3], wak_settle[2], wak_settle[1], wak_settle[0]}),
     .run_mask      (wak_mask[pb_run_desc])
 );

@@ -15,6 +15,8 @@ module tb_wake;
   localparam int READY_DELAY = 4;
   // the walker plans from a window value two cycles old, and a grant rises two cycles later
   localparam int PLAN_DELAY = 4;
+  // wakes begin in the admission cycle and readiness is registered behind the begun state
+  localparam int ADMIT_READY = 2;
   localparam int TABLE = 1024;
   localparam int UNSET = -1;
   localparam int ASLEEP = 32'h7fff_ffff;
@@ -148,6 +150,7 @@ module tb_wake;
   int lay_start[TABLE];
   int lay_end[TABLE];
   bit lay_ready_seen[TABLE];
+  int lay_ready_at[TABLE];
   bit lay_tripped[TABLE];
   int lay_begin[TABLE];
   int lay_begin_asleep[TABLE];
@@ -273,6 +276,7 @@ module tb_wake;
             end
           end
           if (lay_dec[s] == ADMIT) lay_ready_seen[s] = 1'b1;
+          if (lay_ready_at[s] == UNSET) lay_ready_at[s] = cyc;
         end
       end
     end
@@ -419,6 +423,7 @@ module tb_wake;
       lay_start[s] = UNSET;
       lay_end[s] = UNSET;
       lay_ready_seen[s] = 1'b0;
+      lay_ready_at[s] = UNSET;
       lay_tripped[s] = 1'b0;
       lay_begin[s] = UNSET;
       lay_begin_asleep[s] = 0;
@@ -1431,6 +1436,68 @@ module tb_wake;
              lay_begin[slot(later)], lay_start[slot(later)]);
   endtask
 
+  // a layer closed on a channel awake for longer than LEAD is ready right after its admission,
+  // and one closed on a channel awake for less is ready LEAD cycles after that channel woke
+  task automatic case_awake_close();
+    int first;
+    int later;
+    int later_slot;
+    int finish;
+    int woke;
+    int ready;
+    logic [63:0] shared;
+    do_reset();
+    reg_lead = 16'd200;
+    repeat (2 * SPAN) @(negedge clk);
+    shared = 64'h80;
+    first = alloc_ptr;
+    later = first + 1;
+    later_slot = slot(later);
+    push(shared, 400, ADMIT, 2);
+    while (alloc_ptr <= first) @(negedge clk);
+    wait_start(first, 1000);
+    finish = lay_start[slot(first)] + 399;
+    wait_until(finish - 72);
+    push(shared, 30, ADMIT, TABLE * TABLE);
+    while (alloc_ptr <= later) @(negedge clk);
+    lay_decide_at[later_slot] = finish - 37;
+    wait_idle(3000);
+
+    ready = lay_ready_at[later_slot];
+    if (lay_admit_at[later_slot] != finish - 37) fail("stimulus: later layer admitted late");
+    if (ready != lay_admit_at[later_slot] + ADMIT_READY) begin
+      fail($sformatf("awake layer admitted at %0d ready at %0d", lay_admit_at[later_slot], ready));
+    end
+    if (lay_start[later_slot] != finish + 1) begin
+      fail($sformatf(
+           "awake layer started at %0d, the layer ahead ended at %0d", lay_start[later_slot], finish
+           ));
+    end
+    $display("awake close: admitted %0d, ready %0d, started %0d, layer ahead ended %0d",
+             lay_admit_at[later_slot], ready, lay_start[later_slot], finish);
+
+    // the later layer takes a longer LEAD than the channel has been awake at its close
+    first = alloc_ptr;
+    later = first + 1;
+    later_slot = slot(later);
+    push(shared, 100, ADMIT, 2);
+    while (alloc_ptr <= first) @(negedge clk);
+    wait_start(first, 1000);
+    woke = awake_since[7];
+    if (woke == ASLEEP) fail("stimulus: channel 7 asleep under a running layer");
+    reg_lead = 16'd400;
+    push(shared, 20, ADMIT, 2);
+    wait_idle(3000);
+    reg_lead = 16'd200;
+
+    ready = lay_ready_at[later_slot];
+    if (ready != woke + 400 + 1) begin
+      fail($sformatf("layer with LEAD 400 on a channel awake from %0d ready at %0d", woke, ready));
+    end
+    $display("awake close: channel woke %0d, ready %0d with LEAD 400, started %0d", woke, ready,
+             lay_start[later_slot]);
+  endtask
+
   // random traffic
   task automatic random_push();
     int pick;
@@ -1601,6 +1668,8 @@ module tb_wake;
       case_lead_commit();
     end else if (test == "readout_except_trip") begin
       case_readout_except_trip();
+    end else if (test == "awake_close") begin
+      case_awake_close();
     end else if (test == "end_admit") begin
       for (int offset = 0; offset <= 3; offset++) begin
         case_end_admit(offset, 1'b0);
