@@ -374,9 +374,10 @@ Wake scheduler
 ~~~~~~~~~~~~~~
 
 The wake unit keeps each descriptor's used mask, length, LEAD, readiness count and planning
-state. A walker visits the layers in stream order, one descriptor per cycle, and holds the
-expected end of the layers it has passed as a number of cycles from now, which falls by one in
-every cycle. What it does with the layer it visits depends on that layer's state:
+state, and an awake age per channel. A walker visits the layers in stream order, one descriptor
+per cycle, and holds the expected end of the layers it has passed as a number of cycles from
+now, which falls by one in every cycle. What it does with the layer it visits depends on that
+layer's state:
 
 .. list-table::
    :header-rows: 1
@@ -414,6 +415,34 @@ The walker restarts at playback's head while a trip is active and when a passed 
 discarded, with the running layer's remaining cycles (or zero) as the expected end. A restart
 marks the started layers as passed, so a walk over a full queue stops at the oldest live layer.
 When the last passed layer starts, its exact end replaces the estimate.
+
+A layer's readiness counts from the last wake of the channels it uses. A channel counts as
+awake when both its power state and ``gen_power_en`` are high. Each channel has a 16-bit
+saturating age, cleared in every cycle in which it is not awake, so it holds the cycles since the
+channel last woke. When a layer closes, the youngest age over its used mask is found by a
+64-way minimum in three stages of four ways, and in the fourth cycle after the close the
+descriptor's count is set to LEAD minus that age minus four, or zero. The close itself loads the
+count with LEAD. The count is reloaded with LEAD in every cycle in which a channel of the mask
+is not awake, and otherwise falls by one to zero. A channel that is not awake in the close cycle
+or in the two cycles after it voids the minimum, and the count from the close and the reloads is
+then kept, because the last wake lies after the close. The count is therefore exact from the
+fourth cycle after the close. A layer is ready (``wak_ready``, registered) in the cycle after one
+in which its wakes have begun, every channel of its mask is awake and its count is zero. A layer
+with an empty mask is ready once closed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - layer
+     - ``wak_ready`` rises, T in playback
+   * - waits for its wakes
+     - LEAD + 1 cycles after the last of its channels wakes, T = wake + LEAD + 5
+   * - channels awake for LEAD cycles, wakes begin at the admit bit
+     - 2 cycles after the admit bit, T no earlier than the admit bit + 6
+
+A layer whose channels are already settled, and whose admit bit rises at least six cycles
+before the layer ahead reaches its T + length, therefore starts back to back with it.
 
 Channels of layers whose wakes have begun are requested, and the request of the oldest such layer
 from the head is served. One request is granted per cycle when the limiter allows it. The limiter
