@@ -215,6 +215,7 @@ module tb_top;
   `include "tests_sweep.svh"
   `include "tests_checks.svh"
   `include "tests_saturate.svh"
+  `include "tests_ready.svh"
 
   initial begin
     bit found;
