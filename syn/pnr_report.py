@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Figures of a finished layout from the flow's reports. A missing or unread report fails, and so
-does a cell of the platform's do-not-use list in the routed netlist."""
+do negative setup or hold slack at either corner, a router DRC violation and a cell of the
+platform's do-not-use list in the routed netlist."""
 
 import json
+import math
 import os
 import re
 import subprocess
@@ -17,6 +19,10 @@ HOLD_CLEAN = re.compile(r"^\[INFO RSZ-0033\] No hold violations found\.$")
 SLACK_OTHER = re.compile(
     r"^(|(max_delay/setup|min_delay/hold) group \S+|\s*Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+|No paths found\.)$"
 )
+
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
 
 
 class ReportError(Exception):
@@ -46,6 +52,15 @@ def worst(path):
     if not values:
         raise ReportError(f"{path}: no path")
     return min(values)
+
+
+def total(path):
+    return sum(min(0.0, value) for value in slacks(path))
+
+
+def negative(value):
+    # the reports round to 0.01 ps, so a slack printed as -0.00 is still negative
+    return value < 0 or math.copysign(1.0, value) < 0
 
 
 def power(path):
@@ -146,9 +161,12 @@ def main():
     logs = work / "logs/asap7/mpc_top/base"
     results = work / "results/asap7/mpc_top/base"
     try:
-        setup_wns = worst(reports / "6_setup_wc_worst.rpt")
-        setup_tns = sum(min(0.0, value) for value in slacks(reports / "6_setup_wc_failing.rpt"))
-        hold_wns = worst(reports / "6_hold_bc_worst.rpt")
+        timing = {}
+        for check in CHECKS:
+            for corner in CORNERS:
+                prefix = f"6_{check}_{corner.lower()}"
+                timing[check, corner] = (worst(reports / f"{prefix}_worst.rpt"),
+                                         total(reports / f"{prefix}_failing.rpt"))
         watts = power(reports / "6_finish.rpt")
 
         drc = violations(reports / "5_route_drc.rpt")
@@ -172,10 +190,22 @@ def main():
     except ReportError as error:
         sys.exit(f"pnr_report: {error}")
 
-    rows = [
-        ("setup WNS at WC", f"{setup_wns:.1f} ps"),
-        ("setup TNS at WC", f"{setup_tns:.1f} ps"),
-        ("hold WNS at BC", f"{hold_wns:.1f} ps"),
+    rows = []
+    failures = []
+    for check in CHECKS:
+        for corner in CORNERS:
+            wns, tns = timing[check, corner]
+            rows.append((f"{check} WNS at {corner}", f"{wns:.1f} ps"))
+            rows.append((f"{check} TNS at {corner}", f"{tns:.1f} ps"))
+            if negative(wns):
+                failures.append(f"{check} WNS at {corner} is {wns:.1f} ps")
+    if drc:
+        failures.append(f"{drc} DRC violations after routing")
+    if dont_use:
+        listed = ", ".join(f"{name} {count}" for name, count in dont_use.items())
+        failures.append(f"the routed netlist holds cells of the platform's do-not-use list: {listed}")
+
+    rows += [
         ("core area", f"{core_area:.0f} um2"),
         ("utilization", f"{100 * utilization:.1f} %"),
         ("cells", f"{cells - taps} without fill and taps, {registers} registers, {macros} macros"),
@@ -187,9 +217,11 @@ def main():
     ]
     for name, value in rows:
         print(f"{name:<18}{value}")
-    if dont_use:
-        listed = ", ".join(f"{name} {count}" for name, count in dont_use.items())
-        sys.exit(f"pnr_report: the routed netlist holds cells of the platform's do-not-use list: {listed}")
+    sys.stdout.flush()
+    for failure in failures:
+        print(f"pnr_report: {failure}", file=sys.stderr)
+    if failures:
+        sys.exit(1)
 
 
 if __name__ == "__main__":
