@@ -11,6 +11,8 @@ module mpc_admission (
     est_rec_tag,
     est_rec_shot,
     est_rec_discard,
+    int_open_valid,
+    int_open_desc,
     int_cur_seq,
     pb_start_valid,
     pb_start_desc,
@@ -62,6 +64,7 @@ module mpc_admission (
   localparam STAGE_PROJ_W = NUM_STAGES * PROJ_W;
   localparam PROJ_HALF_W = PROJ_W / 2;
   localparam REACH_W = LEAD_W + 1;
+  localparam SKIP_W = 2;
   localparam [NUM_DESC-1:0] DESC_ONE = {{(NUM_DESC - 1) {1'b0}}, 1'b1};
   localparam [PROJ_W-E_W-1:0] PROJ_PAD = {(PROJ_W - E_W) {1'b0}};
 
@@ -77,6 +80,8 @@ module mpc_admission (
   input wire [TAG_W-1:0] est_rec_tag;
   input wire [SHOT_W-1:0] est_rec_shot;
   input wire est_rec_discard;
+  input wire int_open_valid;
+  input wire [DESC_W-1:0] int_open_desc;
   input wire [SEQ_W-1:0] int_cur_seq;
   input wire pb_start_valid;
   input wire [DESC_W-1:0] pb_start_desc;
@@ -163,7 +168,8 @@ module mpc_admission (
   reg [NUM_DESC-1:0] adm_discard_q;
   reg [NUM_DESC-1:0] adm_queued_q;
   reg [NUM_DESC-1:0] adm_started_q;
-  reg [NUM_DESC-1:0] adm_early_free_q;
+  reg [NUM_DESC-1:0] adm_coming_q;
+  reg [NUM_DESC*SKIP_W-1:0] adm_skip_q;
   reg [NUM_DESC*SEQ_W-1:0] adm_seq_q;
   reg [NUM_DESC*TAG_W-1:0] adm_tag_q;
   reg [NUM_DESC*SHOT_W-1:0] adm_shot_q;
@@ -180,6 +186,8 @@ module mpc_admission (
   reg adm_last_valid_q;
   reg [SEQ_W-1:0] adm_last_seq_q;
   reg [SHOT_W-1:0] adm_last_shot_q;
+  reg adm_flush_s1;
+  reg adm_flush_s2;
 
   // running layer
   reg adm_running_q;
@@ -253,11 +261,11 @@ module mpc_admission (
   wire [NUM_DESC-1:0] adm_start_bit = {NUM_DESC{pb_start_valid}} & desc_bit(pb_start_desc);
   wire [NUM_DESC-1:0] adm_free_bit = {NUM_DESC{pb_free_valid}} & desc_bit(pb_free_desc);
   wire [NUM_DESC-1:0] adm_arrive_bit = {NUM_DESC{est_rec_valid}} & desc_bit(est_rec_desc);
+  wire [NUM_DESC-1:0] adm_open_bit = {NUM_DESC{int_open_valid}} & desc_bit(int_open_desc);
   wire [NUM_DESC-1:0] adm_head_bit = desc_bit(adm_head_q);
 
   wire [NUM_DESC-1:0] adm_undecided = adm_wait_q | adm_deferred_q;
   wire [NUM_DESC-1:0] adm_held = adm_undecided | adm_admit_q;
-  wire [NUM_DESC-1:0] adm_empty = ~(adm_held | adm_discard_q | adm_queued_q);
   wire [NUM_DESC-1:0] adm_not_started = adm_held & ~adm_started_q & ~adm_start_bit;
 
   // trip abort of the running shot
@@ -276,12 +284,20 @@ module mpc_admission (
   reg [NUM_DESC-1:0] adm_trip_hit;
   reg [NUM_DESC-1:0] adm_flush_hit;
   reg [NUM_DESC-1:0] adm_budget_match;
+  reg [NUM_DESC-1:0] adm_fly_trip;
+  reg [NUM_DESC-1:0] adm_fly_budget;
+  reg [SEQ_W-1:0] adm_fly_seq;
   integer d;
   always @(*) begin
     for (d = 0; d < NUM_DESC; d = d + 1) begin
       adm_trip_hit[d] = adm_trip_abort & adm_not_started[d] & (adm_seq_q[d*SEQ_W+:SEQ_W] == adm_trip_seq);
       adm_flush_hit[d] = reg_flush & adm_not_started[d];
       adm_budget_match[d] = adm_undecided[d] & (adm_seq_q[d*SEQ_W+:SEQ_W] == adm_dec_seq);
+
+      // layers whose record is still on its way, the one opened in this cycle included
+      adm_fly_seq = adm_open_bit[d] ? int_cur_seq : adm_seq_q[d*SEQ_W+:SEQ_W];
+      adm_fly_trip[d] = adm_fly_seq == adm_trip_seq;
+      adm_fly_budget[d] = adm_fly_seq == adm_dec_seq;
     end
   end
 
@@ -295,19 +311,44 @@ module mpc_admission (
   wire adm_budget_abort = adm_dec_live & adm_dec_fail & adm_dec_exhausted;
   wire [NUM_DESC-1:0] adm_budget_hit = {NUM_DESC{adm_budget_abort}} & adm_budget_match;
 
+  // layers not yet recorded
+  // a flush or an abort of their shot discards them at once, and a layer of an aborted shot that
+  // opens later is discarded as it opens. The intake still opens layers from earlier beats for
+  // two cycles after a flush, and those are flushed as well.
+  wire [NUM_DESC-1:0] adm_fly = adm_coming_q | adm_open_bit;
+  wire [NUM_DESC-1:0] adm_fly_hit = adm_fly & ({NUM_DESC{reg_flush}} |
+      ({NUM_DESC{adm_trip_abort}} & adm_fly_trip) | ({NUM_DESC{adm_budget_abort}} & adm_fly_budget));
+  wire adm_open_stale = adm_last_valid_q & seq_at_or_after(adm_last_seq_q, int_cur_seq);
+  wire adm_open_drop = adm_open_stale | adm_flush_s1 | adm_flush_s2;
+  wire [NUM_DESC-1:0] adm_open_hit = adm_open_bit & {NUM_DESC{adm_open_drop}};
+
   // record arrival
-  // playback may retire a layer closed as discarded before its record arrives, and that record
-  // is then skipped
-  wire adm_arrive_skip = |(adm_arrive_bit & (adm_early_free_q | (adm_free_bit & adm_empty)));
+  // playback may retire a discarded layer before its record arrives, and that record is then
+  // skipped. A skipped record can still be on its way when the descriptor is freed again.
+  reg [NUM_DESC-1:0] adm_skip_due;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < NUM_DESC; k = k + 1) begin
+      adm_skip_due[k] = adm_skip_q[k*SKIP_W+:SKIP_W] != {SKIP_W{1'b0}};
+    end
+  end
+
+  wire adm_arrive_skip = |(adm_arrive_bit & (adm_skip_due | adm_free_bit));
   wire adm_seq_stale = adm_last_valid_q & seq_at_or_after(adm_last_seq_q, est_rec_seq);
   wire adm_arrive_drop = est_rec_discard | adm_seq_stale | reg_flush |
+      (|(adm_arrive_bit & adm_discard_q)) |
       (adm_trip_abort & (est_rec_seq == adm_trip_seq)) |
       (adm_budget_abort & (est_rec_seq == adm_dec_seq));
   wire adm_arrive_discard = est_rec_valid & ~adm_arrive_skip & adm_arrive_drop;
   wire adm_arrive_wait = est_rec_valid & ~adm_arrive_skip & ~adm_arrive_drop;
+  wire [NUM_DESC-1:0] adm_arrive_take = {NUM_DESC{~adm_arrive_skip}} & adm_arrive_bit;
 
   wire [NUM_DESC-1:0] adm_discard_now = adm_trip_hit | adm_flush_hit | adm_budget_hit |
       ({NUM_DESC{adm_arrive_discard}} & adm_arrive_bit);
+
+  // a layer without a record owes nothing and is never under evaluation, so its discard stays
+  // out of the release and the cancels
+  wire [NUM_DESC-1:0] adm_discard_fly = adm_fly_hit | adm_open_hit;
   wire adm_release_due = |((adm_trip_hit | adm_flush_hit) & adm_admit_q);
 
   // admit takes effect together with its owed energy
@@ -451,7 +492,7 @@ module mpc_admission (
       adm_discard_q <= {NUM_DESC{1'b0}};
       adm_queued_q <= {NUM_DESC{1'b0}};
       adm_started_q <= {NUM_DESC{1'b0}};
-      adm_early_free_q <= {NUM_DESC{1'b0}};
+      adm_coming_q <= {NUM_DESC{1'b0}};
       adm_seq_q <= {(NUM_DESC * SEQ_W) {1'b0}};
       adm_tag_q <= {(NUM_DESC * TAG_W) {1'b0}};
       adm_shot_q <= {(NUM_DESC * SHOT_W) {1'b0}};
@@ -464,20 +505,20 @@ module mpc_admission (
           adm_admit_q[e] <= 1'b0;
           adm_discard_q[e] <= 1'b0;
           adm_started_q[e] <= 1'b0;
-          adm_early_free_q[e] <= adm_empty[e] & ~adm_arrive_bit[e];
-        end else if (adm_arrive_bit[e]) begin
+          adm_coming_q[e] <= 1'b0;
+        end else if (adm_arrive_take[e]) begin
           adm_wait_q[e] <= adm_arrive_wait;
           adm_deferred_q[e] <= 1'b0;
           adm_admit_q[e] <= 1'b0;
           adm_discard_q[e] <= adm_arrive_discard;
           adm_started_q[e] <= 1'b0;
-          adm_early_free_q[e] <= 1'b0;
+          adm_coming_q[e] <= 1'b0;
           adm_seq_q[e*SEQ_W+:SEQ_W] <= est_rec_seq;
           adm_tag_q[e*TAG_W+:TAG_W] <= est_rec_tag;
           adm_shot_q[e*SHOT_W+:SHOT_W] <= est_rec_shot;
           adm_defers_q[e*DEFER_W+:DEFER_W] <= {DEFER_W{1'b0}};
         end else begin
-          if (adm_discard_now[e]) begin
+          if (adm_discard_now[e] || adm_discard_fly[e]) begin
             adm_wait_q[e] <= 1'b0;
             adm_deferred_q[e] <= 1'b0;
             adm_admit_q[e] <= 1'b0;
@@ -492,6 +533,10 @@ module mpc_admission (
             adm_defers_q[e*DEFER_W+:DEFER_W] <= adm_dec_defers + 1'b1;
           end
           if (adm_start_bit[e]) adm_started_q[e] <= 1'b1;
+          if (adm_open_bit[e]) begin
+            adm_coming_q[e] <= 1'b1;
+            adm_seq_q[e*SEQ_W+:SEQ_W] <= int_cur_seq;
+          end
         end
 
         if (adm_arrive_bit[e]) adm_queued_q[e] <= 1'b1;
@@ -499,6 +544,26 @@ module mpc_admission (
       end
     end
   end
+
+  // records still to skip, one added when a layer is freed before its record and one taken by
+  // each skipped arrival
+  genvar f;
+  generate
+    for (f = 0; f < NUM_DESC; f = f + 1) begin : g_skip
+      wire adm_skip_add = adm_free_bit[f] & adm_coming_q[f] & ~(adm_arrive_bit[f] & ~adm_skip_due[f]);
+      wire adm_skip_take = adm_arrive_bit[f] & adm_skip_due[f];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          adm_skip_q[f*SKIP_W+:SKIP_W] <= {SKIP_W{1'b0}};
+        end else if (adm_skip_add && !adm_skip_take) begin
+          adm_skip_q[f*SKIP_W+:SKIP_W] <= adm_skip_q[f*SKIP_W+:SKIP_W] + 1'b1;
+        end else if (adm_skip_take && !adm_skip_add) begin
+          adm_skip_q[f*SKIP_W+:SKIP_W] <= adm_skip_q[f*SKIP_W+:SKIP_W] - 1'b1;
+        end
+      end
+    end
+  endgenerate
 
   // energies, written at arrival
   genvar g;
@@ -535,6 +600,8 @@ module mpc_admission (
       adm_last_valid_q <= 1'b0;
       adm_last_seq_q <= {SEQ_W{1'b0}};
       adm_last_shot_q <= {SHOT_W{1'b0}};
+      adm_flush_s1 <= 1'b0;
+      adm_flush_s2 <= 1'b0;
     end else begin
       if (adm_head_advance) adm_head_q <= adm_head_q + 1'b1;
 
@@ -558,6 +625,8 @@ module mpc_admission (
       end
 
       if (est_rec_valid) adm_last_shot_q <= est_rec_shot;
+      adm_flush_s1 <= reg_flush;
+      adm_flush_s2 <= adm_flush_s1;
     end
   end
 

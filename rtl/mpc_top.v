@@ -503,6 +503,8 @@ module mpc_top #(
       .est_rec_tag       (est_rec_tag),
       .est_rec_shot      (est_rec_shot),
       .est_rec_discard   (est_rec_discard),
+      .int_open_valid    (int_open_valid),
+      .int_open_desc     (int_open_desc),
       .int_cur_seq       (int_cur_seq),
       .pb_start_valid    (pb_start_valid),
       .pb_start_desc     (pb_start_desc),

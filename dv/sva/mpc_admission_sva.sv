@@ -34,7 +34,7 @@ module mpc_admission_sva (
     input logic [  7:0] adm_wait_q,
     input logic [  7:0] adm_deferred_q,
     input logic [  7:0] adm_queued_q,
-    input logic [  7:0] adm_early_free_q,
+    input logic [  7:0] adm_skip_due,
     input logic [  2:0] adm_head_q,
     input logic         adm_running_q,
     input logic [  2:0] adm_run_desc_q,
@@ -47,6 +47,12 @@ module mpc_admission_sva (
     input logic         adm_dec_req,
     input logic         adm_dec_pend_q,
     input logic         adm_trip_abort,
+    input logic [  7:0] adm_trip_seq,
+    input logic         adm_budget_abort,
+    input logic [  7:0] adm_dec_seq,
+    input logic         int_open_valid,
+    input logic [  2:0] int_open_desc,
+    input logic [  7:0] int_cur_seq,
     input logic         adm_trip_pend_q,
     input logic         reg_flush,
     input logic         adm_flush_pend_q,
@@ -299,7 +305,83 @@ module mpc_admission_sva (
 
   a_skipped_record_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
-      est_rec_valid && adm_early_free_q[est_rec_desc] |-> (adm_wait_q | adm_deferred_q) == '0);
+      est_rec_valid && adm_skip_due[est_rec_desc] |-> (adm_wait_q | adm_deferred_q) == '0);
+
+  // Layers from their header on, by the shot number they opened with. A flush discards every
+  // layer that has not started, and an abort every layer of its shot that has not started and is
+  // not admitted, whether or not its record has arrived. Layers that the intake opens in the two
+  // cycles after a flush, or in the shot of a recent abort, are discarded as they open. The bit
+  // then stays set until the descriptor is freed.
+  localparam int ABORT_REACH = 8;
+
+  logic [7:0] live_q;
+  logic [7:0] begun_q;
+  logic [7:0] seq_q[NUM_DESC];
+  logic [1:0] flush_q;
+  logic abort_seen_q;
+  logic [7:0] abort_seq_q;
+  int abort_age_q;
+  logic [7:0] discard_due_q;
+  logic [7:0] discard_kept_q;
+
+  wire [7:0] open_bit = int_open_valid ? 8'd1 << int_open_desc : 8'd0;
+  wire [7:0] begin_bit = pb_start_valid ? 8'd1 << pb_start_desc : 8'd0;
+  wire [7:0] free_now = pb_free_valid ? 8'd1 << pb_free_desc : 8'd0;
+  wire abort_now = adm_trip_abort || adm_budget_abort;
+  wire [7:0] abort_now_seq = adm_trip_abort ? adm_trip_seq : adm_dec_seq;
+  wire open_late = flush_q != 2'b00 ||
+      (abort_seen_q && abort_age_q < ABORT_REACH && int_cur_seq == abort_seq_q);
+
+  logic [7:0] discard_due;
+  always_comb begin
+    for (int d = 0; d < NUM_DESC; d++) begin
+      logic [7:0] seq;
+      logic waiting;
+      seq = open_bit[d] ? int_cur_seq : seq_q[d];
+      waiting = (live_q[d] || open_bit[d]) && !begun_q[d] && !begin_bit[d] && !free_now[d];
+      discard_due[d] = waiting && (reg_flush ||
+          (adm_trip_abort && seq == adm_trip_seq) ||
+          (adm_budget_abort && !adm_admit[d] && seq == adm_dec_seq) ||
+          (open_bit[d] && open_late));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      begun_q <= '0;
+      flush_q <= '0;
+      abort_seen_q <= 1'b0;
+      abort_seq_q <= '0;
+      abort_age_q <= 0;
+      discard_due_q <= '0;
+      discard_kept_q <= '0;
+    end else begin
+      live_q <= (live_q | open_bit) & ~free_now;
+      begun_q <= (begun_q | begin_bit) & ~free_now & ~open_bit;
+      discard_due_q <= discard_due;
+      discard_kept_q <= adm_discard & ~free_now;
+      for (int d = 0; d < NUM_DESC; d++) if (open_bit[d]) seq_q[d] <= int_cur_seq;
+      flush_q <= {flush_q[0], reg_flush};
+      if (abort_now) begin
+        abort_seen_q <= 1'b1;
+        abort_seq_q  <= abort_now_seq;
+        abort_age_q  <= 0;
+      end else if (abort_age_q < ABORT_REACH) begin
+        abort_age_q <= abort_age_q + 1;
+      end
+    end
+  end
+
+  a_discard_before_record :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      (adm_discard & discard_due_q) == discard_due_q)
+  else
+    $error("discard bits %b after a discard of %b", $sampled(adm_discard), $sampled(discard_due_q));
+
+  a_discard_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      (adm_discard & discard_kept_q) == discard_kept_q);
 
   a_deferred_only_at_head :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
@@ -405,7 +487,7 @@ bind mpc_admission mpc_admission_sva u_sva (
     .adm_wait_q          (adm_wait_q),
     .adm_deferred_q      (adm_deferred_q),
     .adm_queued_q        (adm_queued_q),
-    .adm_early_free_q    (adm_early_free_q),
+    .adm_skip_due        (adm_skip_due),
     .adm_head_q          (adm_head_q),
     .adm_running_q       (adm_running_q),
     .adm_run_desc_q      (adm_run_desc_q),
@@ -418,6 +500,12 @@ bind mpc_admission mpc_admission_sva u_sva (
     .adm_dec_req         (adm_dec_req),
     .adm_dec_pend_q      (adm_dec_pend_q),
     .adm_trip_abort      (adm_trip_abort),
+    .adm_trip_seq        (adm_trip_seq),
+    .adm_budget_abort    (adm_budget_abort),
+    .adm_dec_seq         (adm_dec_seq),
+    .int_open_valid      (int_open_valid),
+    .int_open_desc       (int_open_desc),
+    .int_cur_seq         (int_cur_seq),
     .adm_trip_pend_q     (adm_trip_pend_q),
     .reg_flush           (reg_flush),
     .adm_flush_pend_q    (adm_flush_pend_q),

@@ -33,7 +33,15 @@ module mpc_top_sva #(
     input logic [ 63:0] wak_power,
     input logic [  7:0] wak_begun,
     input logic [511:0] wak_masks,
-    input logic [127:0] wak_leads
+    input logic [127:0] wak_leads,
+    input logic         reg_flush,
+    input logic         int_close_valid,
+    input logic [  2:0] int_close_desc,
+    input logic [  7:0] int_est_seq,
+    input logic         pb_free_valid,
+    input logic [  2:0] pb_free_desc,
+    input logic         adm_abort_valid,
+    input logic [  7:0] adm_abort_seq
 );
 
   localparam int NUM_DESC = 8;
@@ -657,7 +665,8 @@ module mpc_top_sva #(
         end
       end
 
-      // decision bits, laid on the layers in stream order
+      // decision bits, laid on the layers in stream order. A flush or abort sets the discard bit
+      // of a layer whose record has not arrived, and the record then takes the rise.
       admit_rise = adm_admit & ~admit_q;
       discard_rise = adm_discard & ~discard_q;
       rise_taken = '0;
@@ -849,6 +858,50 @@ module mpc_top_sva #(
            $sampled(reg_time), $sampled(wide_desc), desc_tag[$sampled(wide_desc)],
            $sampled(wide_asleep), $sampled(wide_window));
 
+  // A layer closed before a flush is discarded from the cycle after the flush, and a layer of an
+  // aborted shot by the time the abort is reported, whether or not its record has arrived. A
+  // budget abort leaves the admitted layers ahead of the one that failed.
+  logic [NUM_DESC-1:0] closed_live_q;
+  logic [NUM_DESC-1:0] closed_begun_q;
+  logic [7:0] closed_seq_q[NUM_DESC];
+  logic [NUM_DESC-1:0] flush_due;
+  logic [NUM_DESC-1:0] flush_due_q;
+  logic [NUM_DESC-1:0] abort_due;
+  wire [NUM_DESC-1:0] close_bit = int_close_valid ? 8'd1 << int_close_desc : 8'd0;
+  wire [NUM_DESC-1:0] start_bit = pb_start_valid ? 8'd1 << pb_start_desc : 8'd0;
+  wire [NUM_DESC-1:0] free_bit = pb_free_valid ? 8'd1 << pb_free_desc : 8'd0;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DESC; d++) begin
+      logic waiting;
+      waiting = closed_live_q[d] && !closed_begun_q[d] && !start_bit[d];
+      flush_due[d] = reg_flush && waiting && !free_bit[d];
+      abort_due[d] = adm_abort_valid && waiting && !adm_admit[d] &&
+          closed_seq_q[d] == adm_abort_seq;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_live_q  <= '0;
+      closed_begun_q <= '0;
+      flush_due_q    <= '0;
+    end else begin
+      closed_live_q  <= (closed_live_q | close_bit) & ~free_bit;
+      closed_begun_q <= (closed_begun_q | start_bit) & ~free_bit & ~close_bit;
+      flush_due_q    <= flush_due;
+      for (int d = 0; d < NUM_DESC; d++) if (close_bit[d]) closed_seq_q[d] <= int_est_seq;
+    end
+  end
+
+  a_flush_discards_closed :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      (adm_discard & flush_due_q) == flush_due_q);
+
+  a_abort_discards_closed :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      (adm_discard & abort_due) == abort_due);
+
   final begin
     give_up_waiting();
     $display("mpc_top_sva: %0d layers timed, worst %0d cycles to an admit or discard bit, %0d first decisions found in the log, %0d not verifiable, %0d records or entries out of order, %0d ambiguous after an abort",
@@ -899,5 +952,13 @@ bind mpc_top mpc_top_sva #(
                        u_wake.wak_mask[1], u_wake.wak_mask[0]}),
     .wak_leads       ({u_wake.wak_lead[7], u_wake.wak_lead[6], u_wake.wak_lead[5],
                        u_wake.wak_lead[4], u_wake.wak_lead[3], u_wake.wak_lead[2],
-                       u_wake.wak_lead[1], u_wake.wak_lead[0]})
+                       u_wake.wak_lead[1], u_wake.wak_lead[0]}),
+    .reg_flush       (reg_flush),
+    .int_close_valid (int_close_valid),
+    .int_close_desc  (int_close_desc),
+    .int_est_seq     (int_est_seq),
+    .pb_free_valid   (pb_free_valid),
+    .pb_free_desc    (pb_free_desc),
+    .adm_abort_valid (adm_abort_valid),
+    .adm_abort_seq   (adm_abort_seq)
 );

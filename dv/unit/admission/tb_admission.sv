@@ -19,6 +19,11 @@ module tb_admission;
   localparam int COUNT_W = E_W + 5;
   localparam longint unsigned EMAX = 64'hFFFF_FFFF_FFFF;
 
+  // the intake never opens a descriptor in the cycle of its free, and the layers it opens in the
+  // two cycles after a flush are flushed with the rest
+  localparam int OPEN_AFTER_FREE = 1;
+  localparam int FLUSH_OPEN_REACH = 2;
+
   localparam int ST_NONE = 0;
   localparam int ST_WAIT = 1;
   localparam int ST_DEFER = 2;
@@ -46,6 +51,8 @@ module tb_admission;
   logic [TAG_W-1:0] est_rec_tag;
   logic [SHOT_W-1:0] est_rec_shot;
   logic est_rec_discard;
+  logic int_open_valid;
+  logic [DESC_W-1:0] int_open_desc;
   logic [SEQ_W-1:0] int_cur_seq;
   logic pb_start_valid;
   logic [DESC_W-1:0] pb_start_desc;
@@ -105,6 +112,8 @@ module tb_admission;
       .est_rec_tag       (est_rec_tag),
       .est_rec_shot      (est_rec_shot),
       .est_rec_discard   (est_rec_discard),
+      .int_open_valid    (int_open_valid),
+      .int_open_desc     (int_open_desc),
       .int_cur_seq       (int_cur_seq),
       .pb_start_valid    (pb_start_valid),
       .pb_start_desc     (pb_start_desc),
@@ -182,6 +191,10 @@ module tb_admission;
   int lay_result[LAYERS];
   int lay_defers[LAYERS];
   bit lay_arrived[LAYERS];
+  int lay_arrive_at[LAYERS];
+  int lay_free_at[LAYERS];
+  int desc_free_at[NUM_DESC];
+  int flush_at = -100;
 
   int alloc_tail = 0;
   int alloc_head = 0;
@@ -340,6 +353,7 @@ module tb_admission;
     int run_seen;
     n = cyc + 1;
     est_rec_valid <= 1'b0;
+    int_open_valid <= 1'b0;
     pb_start_valid <= 1'b0;
     pb_end_valid <= 1'b0;
     pb_free_valid <= 1'b0;
@@ -494,6 +508,7 @@ module tb_admission;
         reg_flush <= 1'b1;
         drop_shot_in_generator();
         gen_next = n + 1;
+        flush_at = n;
       end
 
       // playback: free in order
@@ -505,6 +520,8 @@ module tb_admission;
           pb_free_valid <= 1'b1;
           pb_free_desc  <= alloc_head[DESC_W-1:0];
           lay_pb[h] = PB_FREED;
+          lay_free_at[h] = n;
+          desc_free_at[alloc_head%NUM_DESC] = n;
           alloc_head++;
         end
       end
@@ -513,7 +530,8 @@ module tb_admission;
       if (adm_abort_valid && adm_abort_seq == shot_num[SEQ_W-1:0]) drop_shot_in_generator();
 
       // generator
-      if (gen_len.size() > 0 && alloc_tail - alloc_head < NUM_DESC && n >= gen_next) begin
+      if (gen_len.size() > 0 && alloc_tail - alloc_head < NUM_DESC && n >= gen_next &&
+          n >= desc_free_at[alloc_tail%NUM_DESC] + OPEN_AFTER_FREE) begin
         int h;
         h = idx(alloc_tail);
         if (gen_new_shot[0] || shot_dropped) begin
@@ -531,7 +549,7 @@ module tb_admission;
         lay_charge[h] = -1;
         lay_len[h] = gen_len.pop_front();
         void'(gen_new_shot.pop_front());
-        lay_flag[h] = gen_flag.pop_front();
+        lay_flag[h] = gen_flag.pop_front() || n <= flush_at + FLUSH_OPEN_REACH;
         gen_next = n + 1 + gen_gap.pop_front();
         lay_shot_num[h] = shot_num;
         lay_shot_id[h] = shot_id;
@@ -547,6 +565,10 @@ module tb_admission;
         lay_result[h] = ST_NONE;
         lay_defers[h] = 0;
         lay_arrived[h] = 1'b0;
+        lay_arrive_at[h] = -1;
+        lay_free_at[h] = -1;
+        int_open_valid <= 1'b1;
+        int_open_desc  <= alloc_tail[DESC_W-1:0];
         alloc_tail++;
       end
       int_cur_seq <= shot_num[SEQ_W-1:0];
@@ -573,7 +595,8 @@ module tb_admission;
         est_rec_tag <= lay_tag[h][TAG_W-1:0];
         est_rec_shot <= lay_shot_id[h][SHOT_W-1:0];
         est_rec_discard <= lay_flag[h];
-        lay_arrived[h] = 1'b1;
+        lay_arrived[h]   = 1'b1;
+        lay_arrive_at[h] = n;
         rec_ptr++;
       end
     end
@@ -642,6 +665,7 @@ module tb_admission;
   int race_bias_end = 0;
   int race_bias_start = 0;
   int count_skip = 0;
+  int count_flight_discard = 0;
   int count_abort_pair = 0;
   int count_reuse = 0;
   int count_reuse_discarded = 0;
@@ -862,6 +886,35 @@ module tb_admission;
     lay_result[idx(m_id[desc])] = ST_DISC;
   endtask
 
+  // a layer opened by cycle c whose record had not arrived and which was not freed by then
+  function automatic bit in_flight(input int id, input int c);
+    int h;
+    h = idx(id);
+    if (id >= alloc_tail || lay_close[h] > c) return 1'b0;
+    if (lay_arrived[h] && lay_arrive_at[h] < c) return 1'b0;
+    return !(lay_pb[h] == PB_FREED && lay_free_at[h] <= c);
+  endfunction
+
+  function automatic int shot_at(input int desc);
+    return lay_shot_num[idx(m_id[desc])];
+  endfunction
+
+  // a layer in flight in the shot of the head, not yet discarded
+  function automatic bit flight_of(input int id, input int head, input int c);
+    return in_flight(id, c) && !exp_discard[id%NUM_DESC] && lay_shot_num[idx(id)] == shot_at(head);
+  endfunction
+
+  // layers of a flushed or aborted shot are discarded before their records arrive
+  task automatic discard_in_flight(input bit every, input int shot, input int c);
+    for (int id = alloc_head; id < alloc_tail; id++) begin
+      if (in_flight(id, c) && (every || lay_shot_num[idx(id)] == shot)) begin
+        exp_discard[id%NUM_DESC] = 1'b1;
+        lay_result[idx(id)] = ST_DISC;
+        count_flight_discard++;
+      end
+    end
+  endtask
+
   function automatic bit first_decision(input int desc);
     return m_state[desc] == ST_WAIT;
   endfunction
@@ -950,10 +1003,14 @@ module tb_admission;
         bit [16:0] cand;
         h = (und_q.size() > 0) ? und_q[0] : -1;
         want = '0;
-        if (h >= 0)
+        if (h >= 0) begin
           foreach (und_q[i])
           if (lay_shot_num[idx(m_id[und_q[i]])] == lay_shot_num[idx(m_id[h])])
             want[und_q[i]] = 1'b1;
+          for (int id = alloc_head; id < alloc_tail; id++) begin
+            if (flight_of(id, h, k - 1)) want[id%NUM_DESC] = 1'b1;
+          end
+        end
         if (h < 0 || new_discard != want) begin
           fail($sformatf("unexpected discard %b (budget abort would be %b)", new_discard, want));
           exp_discard |= new_discard;
@@ -969,7 +1026,11 @@ module tb_admission;
           shot_of = lay_shot_num[idx(m_id[h])];
           expect_abort(shot_of, k);
           if (shot_of > last_abort_shot) last_abort_shot = shot_of;
-          for (int d = 0; d < NUM_DESC; d++) if (want[d]) model_discard(d, k - 1);
+          for (int d = 0; d < NUM_DESC; d++) begin
+            if (want[d] && m_state[d] inside {ST_WAIT, ST_DEFER} && shot_at(d) == shot_of)
+              model_discard(d, k - 1);
+          end
+          discard_in_flight(1'b0, shot_of, k - 1);
           count_abort++;
         end
       end
@@ -1238,6 +1299,7 @@ module tb_admission;
           expect_log(LOG_KIND_ABORT, CAUSE_TRIP, 16'h0001, m_defers[run_now], lay_tag[idx(
                      m_id[run_now])], lay_shot_id[idx(m_id[run_now])], k + 1);
           expect_abort(trip_shot, k + 1);
+          discard_in_flight(1'b0, trip_shot, k);
           last_release = k + 1;
           if (trip_shot > last_abort_shot) last_abort_shot = trip_shot;
           count_abort++;
@@ -1249,6 +1311,7 @@ module tb_admission;
           end
           expect_log(LOG_KIND_ABORT, CAUSE_FLUSH, 16'h0001, 0, 0, last_rec_shot_id, k + 1);
           expect_abort(shot_num, k + 1);
+          discard_in_flight(1'b1, 0, k);
           last_release = k + 1;
           last_abort_shot = shot_num;
           count_abort++;
@@ -1289,10 +1352,20 @@ module tb_admission;
         if (pb_free_valid) begin
           int d;
           d = int'(pb_free_desc);
-          if (!(est_rec_valid && est_rec_desc == pb_free_desc)) begin
-            m_state[d] = ST_NONE;
-            exp_admit[d] = 1'b0;
-            exp_discard[d] = 1'b0;
+          m_state[d] = ST_NONE;
+          exp_admit[d] = 1'b0;
+          exp_discard[d] = 1'b0;
+        end
+
+        // a layer that opens after a flush or in an aborted shot is discarded as it opens
+        if (int_open_valid) begin
+          int h;
+          h = idx(alloc_tail - 1);
+          if ((k > flush_at && k <= flush_at + FLUSH_OPEN_REACH) ||
+              lay_shot_num[h] <= last_abort_shot) begin
+            exp_discard[int_open_desc] = 1'b1;
+            lay_result[h] = ST_DISC;
+            count_flight_discard++;
           end
         end
         if (pb_end_valid) m_run = -1;
@@ -2212,6 +2285,98 @@ module tb_admission;
     if (count_charge_kept == 0 || count_charge_full == 0) fail("kept: both charges not seen");
   endtask
 
+  // records still in the estimator when their layers are flushed or their shot is aborted
+  task automatic expect_flight(input int id, input string what);
+    if (lay_arrived[idx(id)]) fail($sformatf("%s: record of layer %0d already arrived", what, id));
+    if (!adm_discard[id%NUM_DESC] && lay_pb[idx(id)] != PB_FREED)
+      fail($sformatf("%s: layer %0d not discarded before its record", what, id));
+    expect_result(id, ST_DISC, 0, what);
+  endtask
+
+  task automatic wait_open(input int id);
+    while (alloc_tail <= id) @(posedge clk);
+  endtask
+
+  task automatic case_flight_flush();
+    int first;
+    set_budget(100000);
+    commit_regs();
+    publish(0);
+    rec_latency_min = 24;
+    rec_latency_max = 24;
+    first = alloc_tail;
+    push_flat(10, 10, 3, 1'b1);
+    push_flat(10, 10, 3, 1'b0);
+    push_flat(10, 10, 3, 1'b1);
+    wait_open(first + 2);
+    flush_now();
+    for (int i = 0; i < 3; i++) expect_flight(first + i, "flight flush");
+    rec_latency_min = 3;
+    rec_latency_max = 9;
+    drain("flight flush");
+  endtask
+
+  task automatic case_flight_budget();
+    int first;
+    set_budget(1000);
+    cooldown  = 2;
+    defer_max = 0;
+    commit_regs();
+    publish(900);
+    rec_latency_min = 4;
+    rec_latency_max = 4;
+    first = alloc_tail;
+    push_flat(200, 0, 3, 1'b1);
+    wait_open(first);
+    rec_latency_min = 40;
+    rec_latency_max = 40;
+    push_flat(1, 0, 3, 1'b0);
+    push_flat(1, 0, 3, 1'b0);
+    push_flat(1, 0, 3, 1'b1);
+    wait_result(first, 60);
+    expect_result(first, ST_DISC, 0, "flight budget");
+    wait_cycles(2);
+    expect_flight(first + 1, "flight budget");
+    expect_flight(first + 2, "flight budget");
+    wait_result(first + 3, 200);
+    expect_result(first + 3, ST_ADMIT, 0, "flight budget next shot");
+    rec_latency_min = 3;
+    rec_latency_max = 9;
+    drain("flight budget");
+  endtask
+
+  task automatic case_flight_trip();
+    int first;
+    set_budget(100000);
+    defer_max = 4;
+    commit_regs();
+    publish(0);
+    first = alloc_tail;
+    push_flat(100, 40, 60, 1'b1);
+    wait_running(first, 100);
+    rec_latency_min = 30;
+    rec_latency_max = 30;
+    push_flat(100, 40, 5, 1'b0);
+    push_flat(100, 40, 5, 1'b0);
+    push_flat(100, 40, 5, 1'b1);
+    wait_open(first + 3);
+    trip_now();
+    expect_flight(first + 1, "flight trip");
+    expect_flight(first + 2, "flight trip");
+    wait_result(first + 3, 200);
+    expect_result(first + 3, ST_ADMIT, 0, "flight trip next shot");
+    rec_latency_min = 3;
+    rec_latency_max = 9;
+    drain("flight trip");
+  endtask
+
+  task automatic flight();
+    case_flight_flush();
+    case_flight_budget();
+    case_flight_trip();
+    if (count_flight_discard == 0) fail("flight: no layer discarded before its record");
+  endtask
+
   task automatic directed();
     case_exact_budget();
     case_cooldown();
@@ -2310,6 +2475,7 @@ module tb_admission;
       bias_late[s] = 0;
     end
     for (int d = 0; d < NUM_DESC; d++) begin
+      desc_free_at[d] = -100;
       m_state[d] = ST_NONE;
       m_id[d] = 0;
       m_owing[d] = 1'b0;
@@ -2337,6 +2503,8 @@ module tb_admission;
     est_rec_tag = '0;
     est_rec_shot = '0;
     est_rec_discard = 1'b0;
+    int_open_valid = 1'b0;
+    int_open_desc = '0;
     int_cur_seq = '0;
     pb_start_valid = 1'b0;
     pb_start_desc = '0;
@@ -2367,6 +2535,7 @@ module tb_admission;
     if ($test$plusargs("KEPT")) kept_random = 1'b1;
     if (test_name == "directed") directed();
     else if (test_name == "kept") kept();
+    else if (test_name == "flight") flight();
     else if (test_name == "random") random_run(layers, 1'b0, 1'b0);
     else if (test_name == "stress") random_run(layers, 1'b1, 1'b0);
     else if (test_name == "bounded") random_run(layers, 1'b0, 1'b1);
@@ -2393,6 +2562,7 @@ module tb_admission;
         "races: admit %0d arrival %0d bias at end %0d bias at start %0d, records after free %0d, aborts back to back %0d, reused while owed %0d (%0d discarded)",
         race_admit, race_arrival, race_bias_end, race_bias_start, count_skip, count_abort_pair,
         count_reuse, count_reuse_discarded);
+    $display("discarded before their records arrived %0d", count_flight_discard);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
