@@ -108,7 +108,8 @@ reset.
    * - ``int_que_wr_*``
      - write of pulse beat ``int_que_wr_data`` at event index ``int_que_wr_idx`` (mod 512)
    * - ``int_open_valid``, ``int_open_desc``
-     - a layer header was accepted and the descriptor allocated
+     - a layer header was accepted and the descriptor allocated. ``int_cur_seq`` holds the
+       layer's shot sequence number in the same cycle.
    * - ``int_close_*``
      - the layer is closed: base pointer of its first entry, pulse count, length, used channel
        mask, and ``int_close_discard`` for a layer closed by a format error, an abort or a flush.
@@ -141,7 +142,9 @@ reset.
      - no token is in the estimator and none is at its input
    * - ``adm_admit[d]``, ``adm_discard[d]``
      - decision bits, set by admission and cleared when ``pb_free`` frees d. Never both high. A
-       discard clears a set admit bit in the same cycle.
+       discard clears a set admit bit in the same cycle. A flush or abort sets the discard bit of
+       every layer it reaches in the next cycle, also of a layer whose record has not arrived or
+       that is still open.
    * - ``adm_abort_valid``, ``adm_abort_seq``
      - abort of the shot with that sequence number. The intake closes its open layer as
        discarded and drops up to the next shot header if it is still in that shot.
@@ -292,6 +295,20 @@ the descriptor before a layer after the layer's own belongs to a newer layer, an
 descriptor keeps such a record from being taken for the layer ahead. A deferred layer is charged
 afresh at each evaluation. The admit bit rises six cycles after the evaluation starts.
 
+Admission follows each layer from its header, not only from its record. On ``int_open_valid`` the
+descriptor takes the shot sequence number from ``int_cur_seq`` and a bit that marks its record as
+still to come. A flush discards such a layer in the same cycle as the layers held in the table, and
+a trip or budget abort discards it when the sequence numbers match, so its discard bit rises in
+the cycle after the flush or abort. The intake still opens layers for up to two cycles after a
+flush, and until an abort reaches it, from beats accepted before. A layer opened in the two cycles
+after a flush, or in a shot at or before the last one aborted, is therefore discarded as it opens.
+The record of a discarded layer is dropped on arrival, with no evaluation, log entry or charge.
+
+Playback may retire and free a discarded layer before its record arrives, and that record is then
+skipped. Each descriptor counts the records still to be skipped in two bits, because a descriptor
+can be freed again before the first of them has arrived. A skipped record leaves the state of a
+reopened descriptor alone and only moves the head past it.
+
 While ``reg_dec_commit_req`` is high, no evaluation starts. ``adm_commit_go`` is raised in the
 first cycle after the evaluation in flight has left stage four, so the decision group is copied
 at most five cycles after the request. Each evaluation therefore uses the budgets, COOLDOWN and
@@ -368,7 +385,9 @@ is waiting in the start stages. Discarded layers are retired at the head one per
 them can still stand ahead of the next layer at that point. The check therefore looks past them to
 the first undecided layer that is not discarded, testing every descriptor at once against the
 descriptors between it and the head, and counts an underrun when that layer has been opened but not
-admitted.
+admitted. Admission sets the discard bit of a flushed or aborted layer whose record is still in the
+estimator, or which is still open at the intake, so such a layer is looked past as well. A layer
+discarded before it closes is retired once its close arrives.
 
 Wake scheduler
 ~~~~~~~~~~~~~~
