@@ -242,7 +242,8 @@ function automatic longint decided_cycle(input int layer);
   return first;
 endfunction
 
-// a discard without a bit lies between its cause and the record or log entry that shows it
+// a discard without a bit lies between its cause and the log entry that shows it, and a format
+// discard reaches admission with the record of its layer
 function automatic longint discard_latest(input int layer);
   ref_layer_t item;
   longint latest;
@@ -250,9 +251,33 @@ function automatic longint discard_latest(input int layer);
   if (item.discard_cycle >= 0) return item.discard_cycle;
   if (item.fate == FATE_NONE) return -1;
   latest = item.fate_cycle + 4;
-  if (item.record >= 0 && mpc_ref_pkg::records[item.record].cycle + 2 > latest)
+  if (item.fate == FATE_FORMAT && item.record >= 0 && mpc_ref_pkg::records[item.record].cycle + 2 > latest)
     latest = mpc_ref_pkg::records[item.record].cycle + 2;
   return latest;
+endfunction
+
+// a budget abort dated by the discard bit of the layer that caused it rather than by its entry
+function automatic bit abort_from_bit(input int layer);
+  foreach (mpc_ref_pkg::aborts[a]) begin
+    int cause;
+    cause = mpc_ref_pkg::aborts[a].layer;
+    if (mpc_ref_pkg::aborts[a].cause == FATE_BUDGET &&
+        mpc_ref_pkg::aborts[a].cycle == mpc_ref_pkg::layers[layer].fate_cycle &&
+        mpc_ref_pkg::layers[cause].shot_seq == mpc_ref_pkg::layers[layer].shot_seq)
+      return mpc_ref_pkg::layers[cause].discard_cycle == mpc_ref_pkg::aborts[a].cycle;
+  end
+  return 1'b0;
+endfunction
+
+// A flush, a trip abort and a budget abort dated by its bit discard every layer they name in
+// their own cycle, whether or not its record is complete. The layer's own discard bit can show
+// later and is not waited for. -1 where the cycle is not known exactly.
+function automatic longint discard_exact(input int layer);
+  ref_layer_t item;
+  item = mpc_ref_pkg::layers[layer];
+  if (item.fate == FATE_FLUSH || item.fate == FATE_TRIP) return item.fate_cycle;
+  if (item.fate == FATE_BUDGET && abort_from_bit(layer)) return item.fate_cycle - 1;
+  return -1;
 endfunction
 
 function automatic longint discard_first(input int layer);
@@ -588,11 +613,14 @@ function automatic void underruns_at(input int end_index, output int low, output
     longint admitted;
     longint dropped_first;
     longint dropped_latest;
+    longint dropped_exact;
     header = mpc_ref_pkg::layers[next].header_cycle;
     admitted = mpc_ref_pkg::layers[next].admit_cycle;
     dropped_first = discard_first(next);
     dropped_latest = discard_latest(next);
+    dropped_exact = discard_exact(next);
     if (header > ended) return;
+    if (dropped_exact >= 0 && dropped_exact < ended) continue;
     if (dropped_latest >= 0 && dropped_latest < ended - 1) continue;
     if (admitted >= 0 && admitted < ended - 1 && (dropped_first < 0 || dropped_first > ended + 1)) return;
     high = 1;

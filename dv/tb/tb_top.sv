@@ -216,6 +216,7 @@ module tb_top;
   `include "tests_checks.svh"
   `include "tests_saturate.svh"
   `include "tests_ready.svh"
+  `include "tests_discard.svh"
 
   initial begin
     bit found;
