@@ -288,10 +288,13 @@ starts in cycle T + length or later, and never earlier. Layers are delayed only 
 never inside one. A layer starts at the earliest cycle at which
 
 - the previous layer has ended (cycle T + length of the previous layer has been reached),
-- the layer has been admitted,
-- every generator its pulses use is awake and has been awake for LEAD cycles since the last of
-  them woke, and
+- the layer has been admitted and six cycles have passed since the TIME of its admit entry,
+- every generator its pulses use is awake and has been awake for LEAD + 5 cycles since the last
+  of them woke, however long before the layer's admission that was, and
 - no trip is active.
+
+A layer also starts no earlier than six cycles after its wakes begin, as set out under "Wake and
+power gating".
 
 When the stream keeps ahead, every layer is admitted ahead of time and its generators are
 awake, so layers run back to back with no idle cycle. Playback issues up to four pulses per cycle,
