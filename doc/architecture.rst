@@ -460,8 +460,8 @@ with an empty mask is ready once closed.
    * - channels awake for LEAD cycles, wakes begin at the admit bit
      - 2 cycles after the admit bit, T no earlier than the admit bit + 6
 
-A layer whose channels are already settled, and whose admit bit rises at least six cycles
-before the layer ahead reaches its T + length, therefore starts back to back with it.
+A layer whose channels are already settled, and whose wakes begin at least six cycles before the
+layer ahead reaches its T + length, therefore starts back to back with it.
 
 Channels of layers whose wakes have begun are requested, and the request of the oldest such layer
 from the head is served. One request is granted per cycle when the limiter allows it. The limiter

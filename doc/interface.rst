@@ -288,7 +288,8 @@ starts in cycle T + length or later, and never earlier. Layers are delayed only 
 never inside one. A layer starts at the earliest cycle at which
 
 - the previous layer has ended (cycle T + length of the previous layer has been reached),
-- the layer has been admitted and six cycles have passed since the TIME of its admit entry,
+- the layer has been admitted and six cycles have passed since its admission (the TIME that its
+  admit entry carries, in a build with the log),
 - every generator its pulses use is awake and has been awake for LEAD + 5 cycles since the last
   of them woke, however long before the layer's admission that was, and
 - no trip is active.
