@@ -305,8 +305,9 @@ after a flush, or in a shot at or before the last one aborted, is therefore disc
 The record of a discarded layer is dropped on arrival, with no evaluation, log entry or charge.
 
 Playback may retire and free a discarded layer before its record arrives, and that record is then
-skipped. Each descriptor counts the records still to be skipped in two bits, because a descriptor
-can be freed again before the first of them has arrived. A skipped record leaves the state of a
+skipped. Each descriptor counts the records still to be skipped in two bits. At most one is ever
+owed, because a record reaches admission 11 cycles after its close and the descriptor is freed
+again no earlier than 18 cycles after it, and the checker asserts this. A skipped record leaves the state of a
 reopened descriptor alone and only moves the head past it.
 
 While ``reg_dec_commit_req`` is high, no evaluation starts. ``adm_commit_go`` is raised in the

@@ -312,7 +312,9 @@ When a layer ends and the next layer is queued but neither admitted nor discarde
 arriving, undecided or deferred), the next layer waits for its decision and the UNDERRUN counter
 increments once for it. A layer is queued from the fourth cycle after its header is accepted, so
 a header accepted in the four cycles before the end may or may not count. A layer is counted at
-most once. No underrun is counted when the queue holds no next layer.
+most once. No underrun is counted when the queue holds no next layer. A flush or abort in the last
+cycle of the layer ahead still counts an underrun for an undecided next layer, because its discard
+shows from the next cycle.
 
 Energy estimate
 ---------------

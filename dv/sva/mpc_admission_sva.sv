@@ -35,6 +35,7 @@ module mpc_admission_sva (
     input logic [  7:0] adm_deferred_q,
     input logic [  7:0] adm_queued_q,
     input logic [  7:0] adm_skip_due,
+    input logic [ 15:0] adm_skip_q,
     input logic [  2:0] adm_head_q,
     input logic         adm_running_q,
     input logic [  2:0] adm_run_desc_q,
@@ -383,6 +384,12 @@ module mpc_admission_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
       (adm_discard & discard_kept_q) == discard_kept_q);
 
+  // a record is 11 cycles behind its close and the descriptor is freed again 18 or more after it,
+  // so no more than one record is ever owed a skip
+  a_skip_at_most_one :
+  assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
+      (adm_skip_q & 16'hAAAA) == '0);
+
   a_deferred_only_at_head :
   assert property (@(posedge clk) disable iff (!rst_n || !sva_armed_q)
       adm_deferred_q != '0 |-> adm_deferred_q == (8'd1 << adm_head_q));
@@ -488,6 +495,7 @@ bind mpc_admission mpc_admission_sva u_sva (
     .adm_deferred_q      (adm_deferred_q),
     .adm_queued_q        (adm_queued_q),
     .adm_skip_due        (adm_skip_due),
+    .adm_skip_q          (adm_skip_q),
     .adm_head_q          (adm_head_q),
     .adm_running_q       (adm_running_q),
     .adm_run_desc_q      (adm_run_desc_q),
