@@ -11,7 +11,9 @@ the owed-energy, admission, shadow, register, wake and playback RTL against the 
 gave D1 to D8. The kept bias estimate that now answers B2 was read by one more reviewer, who saw
 only the requirements and the changed sections of the specification (the energy estimate, the
 admission unit with its owed energy, bias charge and budget invariant, and the wake rule they
-refer to), and gave K1 to K7. Each row gives the failing case, its severity, the fix now in the design, or the
+refer to), and gave K1 to K7. Three faults of release 1.0 that were shown at the ports are L1 to L3. The
+mends of L1 and L2 were each read by one more reviewer, who saw only the requirements and the
+changed sections of the specification and the plan, and gave W1 to W3 and U1 and U2. Each row gives the failing case, its severity, the fix now in the design, or the
 reason for none, and the test or run that covers it.
 
 .. list-table::
@@ -465,3 +467,60 @@ reason for none, and the test or run that covers it.
      - Wording. It is the running layer's end, or the current cycle when none runs, as the wake
        unit already takes it.
      - ``kept_discard_ahead``, ``a_next_begins``
+   * - L1
+     - With LEAD 200, a layer B on generator 7, which the running layer A keeps awake, is admitted
+       37 cycles before A ends. B starts 169 cycles after A ends, because its readiness count was
+       loaded with LEAD when its wakes began, however long its generators had been awake.
+     - serious
+     - Readiness counts from the last wake of the layer's generators. Each channel keeps an awake
+       age, and a minimum over the layer's mask at its close sets the count.
+     - ``ready_kept``, ``ready_kept_pair``, ``ready_kept_end``, ``wake_awake_close``,
+       ``a_ready_not_early``, ``a_ready_not_late``
+   * - L2
+     - A flush, or a budget abort of the shot, 2 to 12 cycles before the running layer ends, while
+       the records of the layers behind it are still in the estimator. Those layers read as
+       undecided until their records arrive, so UNDERRUN counts one at the end.
+     - serious
+     - Admission follows each layer from its header and discards it at the flush or abort,
+       whether or not its record has arrived. The record is dropped on arrival.
+     - ``underrun_flush_discard``, ``underrun_abort_discard``, ``admission_flight``,
+       ``a_discard_before_record``, ``a_flush_discards_closed``, ``a_abort_discards_closed``
+   * - L3
+     - The layout report of a layout with -100 ps setup slack at WC, -15 ps hold slack at BC and two
+       router violations printed them and passed. Setup at BC and hold at WC were not reported.
+     - serious
+     - The report reads setup and hold at both corners and fails on negative slack at either and
+       on any router violation.
+     - ``make pnr``, checked by hand on reports of each failing kind
+   * - W1
+     - A generator wakes in cycle W with LEAD 200. The start rule allowed the layer to start at
+       W + 200, but it starts at W + 205, and on settled generators six cycles after its admission.
+     - serious
+     - Wording. The specification states LEAD + 5 and six cycles after the admission.
+     - ``ready_kept_fresh``, ``ready_kept_end``
+   * - W2
+     - With LEAD 0, a layer of one cycle ahead waits for a wake, and the layer behind it, admitted
+       nine cycles before that layer's end, begins its wakes only after the last grant ahead and
+       starts one cycle late. The plan promised back to back from its admit bit.
+     - minor
+     - Wording. Back to back needs the layer's wakes to begin six cycles before the layer ahead
+       ends.
+     - none, text only
+   * - W3
+     - The start rule named the admit entry's TIME, which the build without the log does not have.
+     - minor
+     - Wording. The rule names the admission, with the entry's TIME where the log is built.
+     - none, text only
+   * - U1
+     - The plan sized the count of records to skip for a descriptor freed twice before its late
+       record arrives, which cannot happen: the record arrives 11 cycles after the close, and the
+       descriptor is freed again no earlier than 18 cycles after it.
+     - minor
+     - The count keeps two bits, and the checker asserts that it never exceeds one.
+     - ``a_skip_at_most_one``
+   * - U2
+     - A budget abort of the next layer's shot decided in the last cycle of the running layer still
+       counts an underrun, because the discard shows from the next cycle.
+     - minor
+     - Wording. The specification states it under Underrun.
+     - ``underrun_abort_discard`` (offset 0)
