@@ -17,9 +17,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
-export CORE_UTILIZATION = 50
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
+# The die is fixed rather than drawn from the cell area. Drawn at 50% from a netlist 4% larger,
+# it moved the register files' pin edge by 95 sites, and the router left 1,769 violations, nearly
+# all on M4 at their pins.
+export DIE_AREA = 0 0 259.972 259.972
+export CORE_AREA = 2.052 2.16 257.958 257.85
 export MACRO_PLACE_HALO = 5 2
 export MACRO_PLACEMENT_TCL = $(abspath $(dir $(DESIGN_CONFIG))macro_place.tcl)
 
