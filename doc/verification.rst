@@ -294,6 +294,14 @@ Each cover point below is the case of the directed tests named beside it.
        between, none with the next layer decided, with nothing queued or at a stop, and the
        UNDERRUN interrupt
      - ``underrun``
+   * - no underrun after a flush or a budget abort at each of the 24 cycles before the running
+       layer ends, with the records of the seven layers behind it still in the estimator
+     - ``underrun_flush_discard``, ``underrun_abort_discard``
+   * - a layer on a generator that the layer ahead keeps awake, admitted from 97 cycles before
+       that layer ends to 3 after, with LEAD 200 and 0, on two kept generators, and on one kept
+       and one woken generator
+     - ``ready_kept``, ``ready_kept_lead_zero``, ``ready_kept_end``,
+       ``ready_kept_end_lead_zero``, ``ready_kept_pair``, ``ready_kept_fresh``
    * - budget aborts, format errors, flushes, trips, commits, ENABLE and backpressure at random
        times, and a reset in mid-traffic
      - ``random_mixed_*``
