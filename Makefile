@@ -5,7 +5,8 @@ FBS_BUILD := rtl/fbs/mpc_fbs.f
 TEST_LISTS ?= $(filter-out dv/tests_long.list,$(wildcard dv/*.list)) $(wildcard dv/unit/*/tests.list) \
   $(wildcard dv/fbs/*.list) $(wildcard dv/fbs/unit/*/tests.list) $(wildcard dv/system/*.list)
 ROUTED_NETLIST := build/pnr/results/asap7/mpc_top/base/6_final.v
-GLS_TESTS ?= smoke back_to_back trip_droop reset_traffic random_mixed_701 collide_trip_wake
+GLS_TESTS ?= smoke back_to_back trip_droop reset_traffic random_mixed_701 collide_trip_wake ready_kept \
+  underrun_flush_discard
 
 .PHONY: all ci lint elab test test-long coverage formal synth synth-fbs pnr eqcheck gls mutants clean
 
