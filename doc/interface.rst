@@ -1149,5 +1149,5 @@ Resources that requests can meet on
      - the gate wins, and the wake is cleared
    * - layer end against admit of a later layer
      - the admitted layer's generators are not gated when its admit bit rises in or before the
-       cycle of the end and its wakes begin in the cycle of that bit. Otherwise they can be gated
-       and woken again within its window.
+       last cycle of the layer ahead and its wakes begin in the cycle of that bit. Otherwise they
+       can be gated and woken again within its window.
