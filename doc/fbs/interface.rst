@@ -318,9 +318,11 @@ measurement issued outside a layer gets e when it issues by the same rule. A mea
 layer is still open has no earliest end and never times out.
 
 A measurement becomes the head of its qubit in the first cycle in which no older measurement of
-its qubit is still queued. A cancelled measurement leaves its queue when it is retired, so one
-whose record is still owed does not hold back the head. Its deadline is D = max(e, b) + TIMEOUT, where b is that cycle. It expires
-in every cycle X >= D in which it is still pending. In each cycle in which no result lands and no
+its qubit is still queued. A measurement stays queued through the cycle in which its record is
+written. A cancelled measurement leaves its queue when it is retired, so one whose record is
+still owed does not hold back the head. The head's deadline is D = max(e, b) + TIMEOUT, where b
+is the cycle in which it became the head. It expires in every cycle X >= D in which it is still
+pending. In each cycle in which no result lands and no
 cancelled record is owed, the expired head measurement of the lowest-numbered qubit is lost: its
 slot becomes lost, a record with the lost flag is written, the LOST counter increments and the
 LOST interrupt bit sets. A loss therefore may wait behind results and cancelled records, and at
@@ -725,16 +727,18 @@ increments PROG_ADDR. A read of PROG_DATA0 reads the word at PROG_ADDR from the 
 with wait states, returns its bits 31:0 and loads the whole word into PROG_DATA0 to PROG_DATA2. A
 read of PROG_DATA2 then increments PROG_ADDR. PROG_ADDR wraps from 2,047 to 0. A program is
 therefore loaded by writing PROG_ADDR once and then three data words per program word, and read
-back by reading the three data words in order.
+back by reading the three data words in order. The memory takes the word in the cycle after the
+access phase of the PROG_DATA2 write, and a reset asserted in that cycle loses it.
 
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and saturate at 2^32 - 1. A write of any value clears a counter, whatever its
-byte strobes. An increment in the same cycle as the write is applied after the clear, so the
-counter reads 1. RECORDS counts every record, LOST the records of losses by timeout, and CANCELLED
-the records of cancelled measurements. SHOTS counts a shot header from the second cycle after it
-issues. The counters and the STATUS bits follow their events by one cycle.
+Counters are 32 bits and saturate at 2^32 - 1. SHOTS counts the shot headers that issue, RECORDS
+every record written, LOST the records of losses by timeout, CANCELLED the records of cancelled
+measurements and UNEXPECTED the unexpected results as they land. A counter shows its event to a
+read whose setup cycle is the second cycle after the event or later. A write of any value clears
+a counter, whatever its byte strobes. An event in the cycle of the write's access phase or in the
+cycle before it is counted after the clear, so the counter then reads 1.
 
 Interrupts
 ~~~~~~~~~~
@@ -742,7 +746,9 @@ Interrupts
 ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. A hardware event sets its
 IRQ_STATUS bit, and writing 1 clears it. When a set and a clear meet in one cycle the bit stays
 set. DONE sets when a HALT stops the sequencer, LOST on every loss by timeout and on every entry
-to the recovery path, UNEXPECTED on every unexpected result and ERROR on every program error.
+to the recovery path, UNEXPECTED on every unexpected result and ERROR on every program error. A
+read shows the set from its setup in the second cycle after the event, and ``irq`` rises in the
+cycle in which the bit first reads 1.
 
 STATUS
 ~~~~~~
@@ -752,6 +758,10 @@ and the word to execute waits (for a measurement, the shot barrier, a free slot,
 FIFO entry, or room in the output register). ERROR is set by a program error and DONE by a HALT,
 and both clear at START. START_PENDING is set while a START is held. Bits 14:8 count the pending
 measurements, 0 to 64.
+
+A read shows a change of these bits from its setup in the cycle after the change. A START written
+while idle takes effect in the cycle after the write's access phase. A HALT that waits for
+measurements stops in the cycle after the last of their records is written.
 
 Resources that requests can meet on
 -----------------------------------
