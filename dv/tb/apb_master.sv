@@ -41,6 +41,10 @@ module apb_master (
   // chance in percent of an idle cycle before each transfer
   int unsigned gap_percent = 0;
 
+  // when set, a request already queued as a transfer ends is set up in the next cycle, with no
+  // idle cycle after the access phase
+  bit          back_to_back = 1'b0;
+
   initial begin
     psel    = 1'b0;
     penable = 1'b0;
@@ -52,10 +56,13 @@ module apb_master (
   end
 
   initial begin
+    bit chained;
+    chained = 1'b0;
     forever begin
       request_t request;
       int unsigned waited;
-      @(posedge clk);
+      if (!chained) @(posedge clk);
+      chained = 1'b0;
       if (requests.size() != 0 && gap_percent != 0 && ($urandom % 100) < gap_percent) continue;
       if (requests.size() != 0) begin
         request = requests.pop_front();
@@ -87,6 +94,7 @@ module apb_master (
         psel    <= 1'b0;
         penable <= 1'b0;
         ticket_done++;
+        chained = back_to_back && requests.size() != 0;
       end
     end
   end

@@ -2649,6 +2649,216 @@ module tb_fbs_directed;
     expect_counters(3, 3, 0, 0, 3, "unexpected results");
   endtask
 
+  // read timing
+
+  typedef enum {
+    AT_SHOT,
+    AT_RECORD,
+    AT_STALL,
+    AT_LAND
+  } timed_event_t;
+
+  localparam int PC_LOSS = 0;
+  localparam int PC_CANCEL = 10;
+  localparam int PC_STALL = 20;
+
+  longint run_start;
+  longint irq_rise = -1;
+
+  always @(posedge clk) if (irq === 1'b1 && irq_rise < 0) irq_rise = longint'(cycle);
+
+  // the master sets up a request in the cycle after the edge that finds it queued, so the request
+  // is queued within cycle setup - 1
+  task automatic access_at(input longint setup, input bit write, input logic [11:0] addr,
+                           output logic [31:0] data);
+    bit err;
+    #0.2;
+    check(longint'(cycle) < setup, $sformatf(
+          "access to 0x%03h for cycle %0d placed too late", addr, setup));
+    while (longint'(cycle) < setup - 1) begin
+      @(posedge clk);
+      #0.2;
+    end
+    if (write) begin
+      u_apb.apb_write(addr, 32'hFFFF_FFFF, 4'hF);
+      err = u_apb.last_err;
+    end else begin
+      u_apb.apb_read(addr, data, err);
+    end
+    check(!err, $sformatf("access to 0x%03h refused", addr));
+    check(longint'(u_apb.last_start_cycle) + 1 == setup && wait_states() == 0, $sformatf(
+          "access to 0x%03h set up in cycle %0d with %0d wait states, wanted cycle %0d",
+          addr,
+          u_apb.last_start_cycle + 1,
+          wait_states(),
+          setup
+          ));
+  endtask
+
+  // From reset, START at pc, or for a negative pc send an unexpected result of qubit 9 ten cycles
+  // after run_start. A non-negative offset places one access with its setup at run_start + offset.
+  task automatic timed_run(input int pc, input bit stall, input bit write,
+                           input logic [11:0] addr, input longint offset,
+                           output logic [31:0] data);
+    reset_pulse();
+    clear_capture();
+    irq_rise = -1;
+    wr(ADDR_TIMEOUT, 32'd20);
+    wr(ADDR_IRQ_ENABLE, 32'h4);
+    u_evt.ready_on = !stall;
+    if (pc >= 0) begin
+      wr(ADDR_START_PC, 32'(pc));
+      ctrl(32'(1 << CTRL_START_BIT));
+      run_start = longint'(u_apb.last_start_cycle) + 1;
+    end else begin
+      #0.2 run_start = longint'(cycle);
+      send(run_start + 10, 9, HIGH_I);
+    end
+    if (offset >= 0) access_at(run_start + offset, write, addr, data);
+    if (stall) begin
+      wait_cycles(20);
+      u_evt.ready_on = 1'b1;
+    end
+
+    // every scenario is over by then; STATUS is under test, so it does not pace the run
+    while (longint'(cycle) < run_start + 60) @(posedge clk);
+    if (pc >= 0) wait_idle();
+  endtask
+
+  // cycle of the run's event after run_start, as the ports show it
+  function automatic longint event_at(input timed_event_t kind);
+    case (kind)
+      AT_SHOT: if (u_evt.beats.size() > 0) return u_evt.beats[0].valid_cycle - 1 - run_start;
+      AT_RECORD:
+      if (u_res.records.size() > 0) return u_res.records[0].valid_cycle - 4 - run_start;
+      AT_STALL: if (u_evt.stall_at.size() > 0) return u_evt.stall_at[0] - run_start;
+      AT_LAND: if (u_ro.sent.size() > 0) return u_ro.sent[0].at + 3 - run_start;
+    endcase
+    return -1;
+  endfunction
+
+  // a read set up delay cycles after the event shows it and a read one cycle earlier does not
+  task automatic read_boundary(input string what, input int pc, input bit stall,
+                               input timed_event_t kind, input logic [11:0] addr,
+                               input int delay, input logic [31:0] mask,
+                               input logic [31:0] old_value, input logic [31:0] new_value);
+    logic [31:0] data;
+    logic [31:0] want;
+    longint located;
+    timed_run(pc, stall, 1'b0, addr, -1, data);
+    located = event_at(kind);
+    check(located > 0, $sformatf("%s: no event found", what));
+    $display("%s: %s event in cycle %0d of the run, reads set up in cycles %0d and %0d", test_name,
+             what, located, located + delay - 1, located + delay);
+    for (int late = 0; late < 2; late++) begin
+      timed_run(pc, stall, 1'b0, addr, located + delay - 1 + late, data);
+      check(event_at(kind) == located, $sformatf(
+            "%s: event moved from cycle %0d to %0d of the run", what, located, event_at(kind)));
+      want = late ? new_value : old_value;
+      check((data & mask) === (want & mask), $sformatf(
+            "%s: read set up %0d cycles after the event gives 0x%08h, expected 0x%08h under 0x%08h",
+            what,
+            delay - 1 + late,
+            data,
+            want,
+            mask
+            ));
+    end
+  endtask
+
+  task automatic test_regs_read_timing();
+    localparam logic [31:0] RUN_BITS =
+        32'(1 << STATUS_IDLE_BIT | 1 << STATUS_RUNNING_BIT | 1 << STATUS_DONE_BIT);
+    logic [31:0] data;
+    longint land;
+    longint access;
+    prepare();
+    new_program();
+    org(PC_LOSS);
+    emit(w_shot());
+    emit(w_measure(1, 1));
+    emit(w_halt());
+    org(PC_CANCEL);
+    emit(w_shot());
+    emit(w_layer(3));
+    emit(w_measure(2, 2));
+    emit(w_wait());
+    org(PC_STALL);
+    emit(w_shot());
+    for (int k = 1; k <= 4; k++) emit(w_pulse(3, k));
+    emit(w_halt());
+    load_program();
+
+    // the scenarios as the streams show them
+    timed_run(PC_LOSS, 1'b0, 1'b0, '0, -1, data);
+    want_shot(0);
+    want_lost(1, 1, 0);
+    check_beats("loss");
+    check_records("loss");
+    timed_run(PC_CANCEL, 1'b0, 1'b0, '0, -1, data);
+    want_shot(0);
+    want_word(PC_CANCEL + 1);
+    want_cancel();
+    want_cancelled(2, 2, 0);
+    check_beats("cancel");
+    check_records("cancel");
+
+    // counters from the second cycle after the event
+    read_boundary("SHOTS", PC_LOSS, 1'b0, AT_SHOT, ADDR_CNT_SHOTS, 2, '1, 0, 1);
+    read_boundary("RECORDS for a loss", PC_LOSS, 1'b0, AT_RECORD, ADDR_CNT_RECORDS, 2, '1, 0, 1);
+    read_boundary("LOST", PC_LOSS, 1'b0, AT_RECORD, ADDR_CNT_LOST, 2, '1, 0, 1);
+    read_boundary("CANCELLED", PC_CANCEL, 1'b0, AT_RECORD, ADDR_CNT_CANCELLED, 2, '1, 0, 1);
+    read_boundary("UNEXPECTED", -1, 1'b0, AT_LAND, ADDR_CNT_UNEXPECTED, 2, '1, 0, 1);
+    read_boundary("STREAM_STALL", PC_STALL, 1'b1, AT_STALL, ADDR_CNT_STREAM_STALL, 2, '1, 0, 1);
+
+    // a clear with its access phase in the cycle of the landing or the cycle after still counts it
+    timed_run(-1, 1'b0, 1'b0, '0, -1, data);
+    land = event_at(AT_LAND);
+    for (int k = 0; k < 3; k++) begin
+      timed_run(-1, 1'b0, 1'b1, ADDR_CNT_UNEXPECTED, land + k - 1, data);
+      expect_reg(ADDR_CNT_UNEXPECTED, 32'(k < 2), $sformatf(
+                 "UNEXPECTED cleared with its access phase %0d cycles after the landing", k));
+    end
+
+    // IRQ_STATUS and irq from the second cycle after the landing
+    read_boundary("IRQ_STATUS.UNEXPECTED", -1, 1'b0, AT_LAND, ADDR_IRQ_STATUS, 2, 32'h4, 0, 32'h4);
+    timed_run(-1, 1'b0, 1'b0, '0, -1, data);
+    check(irq_rise - run_start == event_at(AT_LAND) + 2, $sformatf(
+          "irq rose %0d cycles after the landing", irq_rise - run_start - event_at(AT_LAND)));
+
+    // STATUS after a HALT that waits for the loss record
+    read_boundary("STATUS after HALT", PC_LOSS, 1'b0, AT_RECORD, ADDR_STATUS, 2, RUN_BITS,
+                  32'(1 << STATUS_RUNNING_BIT),
+                  32'(1 << STATUS_IDLE_BIT | 1 << STATUS_DONE_BIT));
+
+    // STATUS after START; only a read straight behind the write can see the old value
+    reset_pulse();
+    wr(ADDR_TIMEOUT, 32'd20);
+    wr(ADDR_START_PC, 32'(PC_LOSS));
+    u_apb.back_to_back = 1'b1;
+    fork
+      begin
+        ctrl(32'(1 << CTRL_START_BIT));
+        access = longint'(u_apb.last_done_cycle);
+      end
+      begin
+        #0.1;
+        rd(ADDR_STATUS, data);
+      end
+    join
+    u_apb.back_to_back = 1'b0;
+    check(longint'(u_apb.last_start_cycle) == access, $sformatf(
+          "STATUS read set up in cycle %0d, START access phase in cycle %0d",
+          u_apb.last_start_cycle + 1,
+          access
+          ));
+    check((data & RUN_BITS) === 32'(1 << STATUS_IDLE_BIT), $sformatf(
+          "STATUS 0x%08h in the cycle after the START access phase", data));
+    timed_run(PC_LOSS, 1'b0, 1'b0, ADDR_STATUS, 3, data);
+    check((data & RUN_BITS) === 32'(1 << STATUS_RUNNING_BIT), $sformatf(
+          "STATUS 0x%08h two cycles after the START access phase", data));
+  endtask
+
   task automatic run_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -2692,6 +2902,7 @@ module tb_fbs_directed;
       "feedback_latency": test_feedback_latency();
       "jump_idle": test_jump_idle();
       "unexpected_result": test_unexpected_result();
+      "regs_read_timing": test_regs_read_timing();
       default: found = 1'b0;
     endcase
   endtask
