@@ -128,6 +128,10 @@ module mpc_fbs_top_sva (
   longint        tready_low_last;
   longint        xfer_last_cycle;
   int            xfer_last_seq;
+  bit            rate_held;
+  logic   [11:0] rate_held_pc;
+  int            rate_held_occupancy;
+  logic   [63:0] rate_held_word;
 
   // taken jumps and feedback
   bit            last_issue_stream;
@@ -251,6 +255,7 @@ module mpc_fbs_top_sva (
     tready_low_last = 0;
     xfer_last_cycle = NONE;
     xfer_last_seq = -1;
+    rate_held = 1'b0;
     last_issue_stream = 1'b0;
     last_issue_cycle = NONE;
     stop_last = 0;
@@ -660,14 +665,20 @@ module mpc_fbs_top_sva (
     end
 
     // a stream word at the head issues while the sequencer runs and the output path has room
-    if (fet_head_valid === 1'b1 && is_stream(
-            fet_head_word
-        ) && fet_head_pc !== PC_OVERRUN && exe_running === 1'b1 && exe_fetch_run === 1'b1 &&
-            run_prev && !redirect_prev && reg_stop_req !== 1'b1 && !stop_prev && occupancy < 2 && !(
-            fet_head_word[KIND_MSB:KIND_LSB] == KIND_SHOT && pending_now > 0) && !head_taken) begin
+    // A held word is judged a cycle late, because a cancel beat owed from a stop or a recovery
+    // takes the load in the cycle it issues and shows on exe_cancel_valid only a cycle after.
+    if (rate_held && exe_cancel_valid !== 1'b1) begin
       fail_rate = 1'b1;
-      fail(fet_head_pc, occupancy, fet_head_word[63:0], '0);
+      fail(rate_held_pc, rate_held_occupancy, rate_held_word, '0);
+      detail_cycle = now - 1;
     end
+    rate_held = fet_head_valid === 1'b1 && is_stream(fet_head_word) && fet_head_pc !== PC_OVERRUN &&
+        exe_running === 1'b1 && exe_fetch_run === 1'b1 && run_prev && !redirect_prev &&
+        reg_stop_req !== 1'b1 && !stop_prev && occupancy < 2 &&
+        !(fet_head_word[KIND_MSB:KIND_LSB] == KIND_SHOT && pending_now > 0) && !head_taken;
+    rate_held_pc = fet_head_pc;
+    rate_held_occupancy = occupancy;
+    rate_held_word = fet_head_word[63:0];
 
     close_prev = 1'b0;
     halted = 1'b0;
