@@ -86,7 +86,7 @@ checkers that cover it.
      - Idle is stopped with nothing pending. An owed cancel beat no longer holds idle,
        configuration or START back, and a START taken meanwhile waits until the cancel beat has
        issued, so the beat still leads the new run.
-     - ``exec_stop``
+     - ``exec_stop``, ``fbs_dir_start_behind_cancel``
    * - V2
      - The result FIFO kept an occupancy count whose only reader was a bound checker, with a lint
        waiver for the unused net.

@@ -1890,6 +1890,86 @@ module tb_fbs_directed;
     expect_counters(2, 1, 0, 0, 0, "STOP inside and outside a layer");
   endtask
 
+  task automatic test_start_behind_cancel();
+    int first;
+    prepare();
+    wr(ADDR_TIMEOUT, 32'd30);
+    wr(ADDR_RECOVER_PC, 32'd30);
+    new_program();
+    emit(w_shot());
+    emit(w_layer(20));
+    emit(w_pulse(3, 2));
+    emit(w_pulse(3, 3));
+    emit(w_pulse(3, 4));
+    emit(w_pulse(3, 5, 1'b1));
+    emit(w_halt());
+    org(10);
+    emit(w_shot());
+    emit(w_layer(5));
+    emit(w_readout(0, 12));
+    emit(w_measure(0, 0));
+    emit(w_pulse(3, 14, 1'b1));
+    emit(w_layer(5));
+    emit(w_pulse(3, 16));
+    emit(w_pulse(3, 17));
+    emit(w_branch_bit(0, 1'b1, 20));
+    emit(w_halt());
+    org(20);
+    emit(w_halt());
+    org(30);
+    emit(w_shot());
+    emit(w_pulse(5, 31));
+    emit(w_halt());
+    load_program();
+
+    // STOP with the cancel beat waiting for room, then START at once
+    u_evt.xfer_limit = 2;
+    start_at(0);
+    wait_cycles(30);
+    ctrl(32'(1 << CTRL_STOP_BIT));
+    expect_reg(ADDR_STATUS, 32'h1, "STATUS with the cancel beat waiting", 32'h0000_7F3F);
+    ctrl(32'(1 << CTRL_START_BIT));
+    wait_cycles(4);
+    expect_reg(ADDR_STATUS, 32'h6, "STATUS with START behind the cancel beat", 32'h0000_7F3F);
+    wait_cycles(30);
+    check(u_evt.beats.size() == 2, "beats while the output is stalled");
+    u_evt.xfer_limit = -1;
+    wait_stopped();
+    want_shot(0);
+    want_words(1, 3);
+    want_cancel();
+    want_shot(0);
+    want_words(1, 5);
+    check_beats("START behind a cancel beat");
+    first = u_evt.find(CANCEL_BEAT);
+    check(first > 0 && idle_between(first - 1, first) == 0 && idle_between(first, first + 1) == 0,
+          "idle cycles around the cancel beat once the output is free");
+    check(u_res.records.size() == 0, "records without measurements");
+
+    // the recovery path with its cancel beat waiting for room
+    clear_capture();
+    u_evt.xfer_limit = 5;
+    start_at(10);
+    wait_records(1);
+    wait_cycles(20);
+    expect_reg(ADDR_STATUS, 32'h6, "STATUS with RECOVER_PC behind the cancel beat", 32'h0000_7F3F);
+    u_evt.xfer_limit = -1;
+    wait_stopped();
+    want_shot(0);
+    want_words(11, 12);
+    want_words(14, 17);
+    want_cancel();
+    want_shot(1);
+    want_word(31);
+    want_lost(0, 0, 0);
+    check_beats("recovery behind a cancel beat");
+    check_records("recovery behind a cancel beat");
+    first = u_evt.find(CANCEL_BEAT);
+    check(first > 0 && idle_between(first - 1, first) == 0 && idle_between(first, first + 1) == 0,
+          "idle cycles around the recovery's cancel beat");
+    expect_reg(ADDR_IRQ_STATUS, 32'h3, "IRQ_STATUS after recovery and HALT");
+  endtask
+
   task automatic test_error_inside_layer();
     prepare();
     new_program();
@@ -2886,6 +2966,7 @@ module tb_fbs_directed;
       "result_at_expiry": test_result_at_expiry();
       "branch_decode_same_cycle": test_branch_decode_same_cycle();
       "stop_inside_layer": test_stop_inside_layer();
+      "start_behind_cancel": test_start_behind_cancel();
       "error_inside_layer": test_error_inside_layer();
       "loss_inside_layer": test_loss_inside_layer();
       "shot_barrier": test_shot_barrier();
