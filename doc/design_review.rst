@@ -374,8 +374,8 @@ reason for none, and the test or run that covers it.
      - The checks stop at a trip or at a commit that changes biases or LEAD, and re-arm per
        stage by the rule of B10. A nonzero trim or a budget change stops only the bound until the
        next admission. The checker prints how often each was armed.
-     - ``a_budget_bound``, ``a_bias_covered`` (random tests check 771 to 1,596 admissions of a
-       stage each)
+     - ``a_budget_bound``, ``a_bias_covered`` (random tests check 771 to 1,596 stage
+       admissions each)
    * - D3
      - A trip set in a running layer's last cycle was not reported as a stop, so an underrun was
        counted while admission aborted the shot.

@@ -286,8 +286,8 @@ Sixty-four slots each hold a state (empty, pending, known or lost) and a value b
 empty after reset and after START. A known slot holds the discriminated state, and a lost slot
 reads as lost until it is measured again.
 
-A measurement is pending from the cycle its MEASURE issues until the cycle its record is
-written. While pending it holds its slot, one place in its qubit's queue (four deep) and one
+A measurement is pending from the cycle its MEASURE issues through the cycle in which its record
+is written. While pending it holds its slot, one place in its qubit's queue (four deep) and one
 entry of the result FIFO (128 entries). The FIFO entry is held until the record has been
 transferred on the result stream. MEASURE q, s waits while slot s is pending, while qubit q has
 four pending measurements or while all 128 FIFO entries are held. The program puts MEASURE
@@ -318,11 +318,10 @@ measurement issued outside a layer gets e when it issues by the same rule. A mea
 layer is still open has no earliest end and never times out.
 
 A measurement becomes the head of its qubit in the first cycle in which no older measurement of
-its qubit is still queued. A measurement stays queued through the cycle in which its record is
-written. A cancelled measurement leaves its queue when it is retired, so one whose record is
-still owed does not hold back the head. The head's deadline is D = max(e, b) + TIMEOUT, where b
-is the cycle in which it became the head. It expires in every cycle X >= D in which it is still
-pending. In each cycle in which no result lands and no
+its qubit is still queued. A cancelled measurement, however, leaves its queue when it is retired,
+so one whose record is still owed does not hold back the head. The head's deadline is
+D = max(e, b) + TIMEOUT, where b is the cycle in which it became the head. It expires in every
+cycle X >= D in which it is still pending. In each cycle in which no result lands and no
 cancelled record is owed, the expired head measurement of the lowest-numbered qubit is lost: its
 slot becomes lost, a record with the lost flag is written, the LOST counter increments and the
 LOST interrupt bit sets. A loss therefore may wait behind results and cancelled records, and at
@@ -419,8 +418,9 @@ Run control
 The sequencer is running from START until it stops, and stopped otherwise. It is idle when it is
 stopped and no measurement is pending.
 
-- START takes effect once the sequencer is idle. A START written while stopped with measurements
-  pending is held (STATUS.START_PENDING) and takes effect in the first idle cycle. A START written
+- START takes effect once the sequencer is idle. A START written while idle takes effect in the
+  cycle after the write's access phase. A START written while stopped with measurements pending
+  is held (STATUS.START_PENDING) and takes effect in the first idle cycle. A START written
   while running is ignored. START empties every slot, clears the shot number, the loop counters,
   the return stack, STATUS.ERROR and STATUS.DONE, and runs from START_PC.
 - STOP written while running cancels an open layer, stops execution and leaves pending
@@ -430,7 +430,8 @@ stopped and no measurement is pending.
   while running. ABANDON and START written together retire first and then hold the START until
   idle.
 - HALT waits until no measurement is pending, then cancels an open layer, stops, sets STATUS.DONE
-  and the DONE interrupt bit.
+  and the DONE interrupt bit. A HALT that waits stops in the cycle after the last record is
+  written.
 
 A word that is waiting when STOP arrives does not execute. Beats already issued still leave on the
 stream after the sequencer has stopped. The sequencer counts as stopped once STOP has taken
@@ -530,7 +531,7 @@ that a read of PROG_DATA0 waits for the program memory, with one to four wait st
 byte addresses of 32-bit registers. An access to an address that is not in the map completes with
 ``pslverr`` high, reads zero and writes nothing. Writes to read-only registers are ignored without
 error. ``pstrb`` selects the bytes that a write changes, and ``pprot`` is ignored. Bits not named
-read zero.
+read zero. A read returns the value that the register holds in the read's setup cycle.
 
 Configuration registers (C in the table) can be written only while the sequencer is idle. A
 configuration write is taken from the first cycle in which STATUS.IDLE reads 1 and refused before
@@ -644,7 +645,7 @@ high, and a refused read returns zero.
      - RW
      -
      - 0
-     - counter of shot headers sent
+     - counter of shot headers issued
    * - 0x044
      - RECORDS
      - RW
@@ -733,22 +734,22 @@ access phase of the PROG_DATA2 write, and a reset asserted in that cycle loses i
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and saturate at 2^32 - 1. SHOTS counts the shot headers that issue, RECORDS
-every record written, LOST the records of losses by timeout, CANCELLED the records of cancelled
-measurements and UNEXPECTED the unexpected results as they land. A counter shows its event to a
-read whose setup cycle is the second cycle after the event or later. A write of any value clears
-a counter, whatever its byte strobes. An event in the cycle of the write's access phase or in the
-cycle before it is counted after the clear, so the counter then reads 1.
+Counters are 32 bits and saturate at 2^32 - 1. A counter holds its event from the second cycle
+after it. The event is the cycle in which a shot header issues (SHOTS), a record is written
+(RECORDS, LOST, CANCELLED) or an unexpected result lands (UNEXPECTED), and each cycle that
+BRANCH_WAIT or STREAM_STALL counts. A write of any value clears a counter, whatever its byte
+strobes. An event in the cycle of the write's access phase or in the cycle before it is counted
+after the clear, so the counter then reads 1.
 
 Interrupts
 ~~~~~~~~~~
 
 ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. A hardware event sets its
-IRQ_STATUS bit, and writing 1 clears it. When a set and a clear meet in one cycle the bit stays
-set. DONE sets when a HALT stops the sequencer, LOST on every loss by timeout and on every entry
-to the recovery path, UNEXPECTED on every unexpected result and ERROR on every program error. A
-read shows the set from its setup in the second cycle after the event, and ``irq`` rises in the
-cycle in which the bit first reads 1.
+IRQ_STATUS bit, and writing 1 clears it. DONE sets when a HALT stops the sequencer, LOST on every
+loss by timeout and on every entry to the recovery path, UNEXPECTED on every unexpected result and
+ERROR on every program error. The bit is set from the second cycle after its event, and ``irq``
+is high from that cycle when the bit is enabled. An event in the cycle of the clearing write's
+access phase or in the cycle before it leaves the bit set.
 
 STATUS
 ~~~~~~
@@ -759,9 +760,9 @@ FIFO entry, or room in the output register). ERROR is set by a program error and
 and both clear at START. START_PENDING is set while a START is held. Bits 14:8 count the pending
 measurements, 0 to 64.
 
-A read shows a change of these bits from its setup in the cycle after the change. A START written
-while idle takes effect in the cycle after the write's access phase. A HALT that waits for
-measurements stops in the cycle after the last of their records is written.
+STATUS shows each event from the cycle after it. The events are a START being held or taking
+effect, the sequencer stopping, a word starting or ending a wait, a program error, a MEASURE
+issuing and a record being written.
 
 Resources that requests can meet on
 -----------------------------------
