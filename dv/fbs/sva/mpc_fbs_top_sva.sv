@@ -665,7 +665,7 @@ module mpc_fbs_top_sva (
     end
 
     // a stream word at the head issues while the sequencer runs and the output path has room
-    // A held word is judged a cycle late, because a cancel beat owed from a stop or a recovery
+    // a held word is judged a cycle late, because a cancel beat owed from a stop or a recovery
     // takes the load in the cycle it issues and shows on exe_cancel_valid only a cycle after.
     if (rate_held && exe_cancel_valid !== 1'b1) begin
       fail_rate = 1'b1;

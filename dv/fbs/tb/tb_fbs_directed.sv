@@ -2775,7 +2775,7 @@ module tb_fbs_directed;
           ));
   endtask
 
-  // From reset, START at pc, or for a negative pc send an unexpected result of qubit 9 ten cycles
+  // from reset, START at pc, or for a negative pc send an unexpected result of qubit 9 ten cycles
   // after run_start. A non-negative offset places one access with its setup at run_start + offset.
   task automatic timed_run(input int pc, input bit stall, input bit write,
                            input logic [11:0] addr, input longint offset,
@@ -2800,7 +2800,7 @@ module tb_fbs_directed;
       u_evt.ready_on = 1'b1;
     end
 
-    // every scenario is over by then; STATUS is under test, so it does not pace the run
+    // every scenario ends by then, and STATUS is under test so it does not pace the run
     while (longint'(cycle) < run_start + 60) @(posedge clk);
     if (pc >= 0) wait_idle();
   endtask
@@ -2911,7 +2911,7 @@ module tb_fbs_directed;
                   32'(1 << STATUS_RUNNING_BIT),
                   32'(1 << STATUS_IDLE_BIT | 1 << STATUS_DONE_BIT));
 
-    // STATUS after START; only a read straight behind the write can see the old value
+    // STATUS after START, where only a read straight behind the write sees the old value
     reset_pulse();
     wr(ADDR_TIMEOUT, 32'd20);
     wr(ADDR_START_PC, 32'(PC_LOSS));
