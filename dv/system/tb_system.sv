@@ -318,7 +318,7 @@ module tb_system;
     endcase
 
     errors += u_gen.errors + u_apb_fbs.errors + u_apb_pcc.errors + u_sched.errors + u_seq.errors +
-        u_readout.errors + u_host.errors;
+        u_readout.errors + u_host.errors + u_fbs.u_top_sva.failures;
     $display("%0d cycles, %0d errors", cycle, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
